@@ -1,0 +1,17 @@
+// ============================================================================
+// ids_recon_if.sv : unfiltered 4x4 blocks from ids_ipr to ids_dbf
+// ============================================================================
+
+interface ids_recon_if;
+  import ids_pkg::*;
+
+  logic                     valid;
+  logic                     ready;
+  logic     [MB_ADDR_W-1:0] mb_addr;
+  logic     [    BLK_W-1:0] blk;
+  blk_pix_t                 pix;  // raster order
+
+  modport src(output valid, input ready, output mb_addr, output blk, output pix);
+
+  modport dst(input valid, output ready, input mb_addr, input blk, input pix);
+endinterface

@@ -60,3 +60,19 @@ test: $(TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout of one block on ASAP7 (outside CI)
+# ----------------------------------------------------------------------------
+SYN_UNIT   ?= ids_cabac_engine
+SYN_FILES  ?= $(abspath rtl/cabac/ids_cabac_tables_pkg.sv rtl/cabac/ids_cabac_engine.sv)
+SYN_TARGET ?= finish
+
+.PHONY: synth-unit
+synth-unit:
+	@mkdir -p $(BUILD)/synth/$(SYN_UNIT)
+	cd $(BUILD)/synth/$(SYN_UNIT) && TMPDIR=/tmp \
+	  IDS_SYN_DIR=$(abspath syn/orfs) DESIGN_NAME=$(SYN_UNIT) \
+	  VERILOG_FILES="$(SYN_FILES)" NUM_CORES=$(JOBS) \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) \
+	    WORK_HOME=$(abspath $(BUILD)/synth/$(SYN_UNIT)) $(SYN_TARGET)

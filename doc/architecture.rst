@@ -1,0 +1,400 @@
+==========================================
+Idstein-AVCD Decoder Architecture
+==========================================
+
+1. Design
+=========
+
+Idstein-AVCD decodes H.264/AVC High profile pictures (8-bit 4:2:0, progressive
+frames and MBAFF frames, CAVLC and CABAC). The host parses the sequence and
+picture parameter sets, manages the decoded picture buffer and output order, and
+hands the block one descriptor per picture. The block parses every slice header
+of the picture, decodes the slice data, reconstructs and deblocks the macroblocks,
+writes the frame in NV12, writes a status record and raises its interrupt.
+
+The datapath is a macroblock pipeline. Inside the back end the unit of work is the
+4x4 block, as in *A 4x4 Sub-Macroblock Pipelined H.264 Decoder* (section 2). A
+front end (bitstream, slice header, entropy decoding, macroblock parameters) runs
+ahead of the back end (reference fetch, interpolation, inverse transform,
+reconstruction, deblocking, write-back). Macroblock-sized buffers decouple the two,
+so the reference cache issues its misses well before the pixels are needed.
+
+The block diagram below shows the units and the main paths between them.
+
+::
+
+   APB4 --> ids_cmd ---- picture context, DPB table, scaling ----------+
+               |  status record, irq, counters                         |
+               v                                                       v
+   AXI4 <-> ids_axi <-- stream ---- ids_bsr --- bit window, slice tables
+            (arbiter,                  |
+             write-back,     ids_cavlc | ids_cabac <--> ids_mbp (neighbour context)
+             row spill)                | syntax             | coefficients
+               ^  ^  ^                 v                    v
+               |  |  |              ids_mbp ---------> residual buffer (ids_itq)
+               |  |  |  co-located <->   | records            |
+               |  |  |                   v                    v
+               |  |  +-- cache fills -- ids_ref -> ids_mci   ids_itq
+               |  |                             \ prediction  / residual
+               |  |                              v           v
+               |  |                               ids_ipr (intra, recon)
+               |  +---------- frame rows ---- ids_dbf <------+
+               +------------- line spill (small build), motion records
+
+2. Builds
+=========
+
+One RTL source serves both builds through the top-level parameter ``SMALL``. The
+build-dependent values are listed below. The syntax decoded is identical.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large (``SMALL = 0``)
+     - Small (``SMALL = 1``)
+   * - Maximum picture width
+     - 4096 (256 MBs)
+     - 2048 (128 MBs)
+   * - Maximum picture height
+     - 4096 (256 MBs)
+     - 4096 (256 MBs)
+   * - Line stores
+     - on chip, full width
+     - window of 16 MB columns, backed by the row spill engine
+   * - Reference cache
+     - 32 KB
+     - 8 KB
+   * - CABAC bins per cycle
+     - 2
+     - 1
+   * - Inverse transform
+     - one 4x4 block per cycle
+     - one 4x4 block per 4 cycles
+   * - Interpolation
+     - 16 luma pixels per cycle
+     - 4 luma pixels per cycle
+   * - Deblocking
+     - 4 line segments per cycle
+     - 2 line segments per cycle
+   * - Outstanding AXI reads
+     - 32
+     - 8
+   * - Target, cycles per macroblock
+     - 150
+     - 600
+
+3. Clock and reset
+==================
+
+One clock of 333 MHz drives the core, the APB port and the AXI port. The hardware
+reset is synchronous and active low. It is also the AXI interface reset, because
+it abandons outstanding transactions. The soft reset stops the block in the middle
+of a picture without disturbing the fabric. ``ids_cmd`` raises quiesce,
+``ids_axi`` stops issuing AR and AW, completes every accepted W burst and drains
+every R and B response, and ``ids_cmd`` then pulses the core reset that every
+decoding unit takes. Configuration registers keep their values. The host-visible
+behaviour of both resets is given in the interface specification.
+
+4. Units
+========
+
+The units, their functions and what each produces are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Produces
+   * - ``ids_cmd``
+     - APB registers, descriptor ring, parameter block and DPB table fetch,
+       set-up checks, status write-back, interrupt, error counters, soft reset
+     - picture context (``ids_pic_if``)
+   * - ``ids_bsr``
+     - stream DMA, start-code scan, emulation-prevention removal, NAL header,
+       slice header, POC, list initialization and modification, weight table
+     - bit window, slice tables
+   * - ``ids_cavlc``
+     - macroblock layer by exp-Golomb and CAVLC residual decoding
+     - syntax records, coefficient chunks
+   * - ``ids_cabac``
+     - arithmetic decoder, context initialization, binarization
+     - the same records as ``ids_cavlc``
+   * - ``ids_mbp``
+     - neighbour derivation, entropy neighbour context, motion vector
+       prediction, direct modes, co-located records, intra modes, QP,
+       concealment
+     - macroblock records, partition motion, deblocking parameters
+   * - ``ids_itq``
+     - residual buffer, inverse scan, scaling, DC transforms, 4x4 and 8x8
+       inverse transforms, I_PCM bypass
+     - residual 4x4 blocks
+   * - ``ids_ref``
+     - partition-sized windows, clamping, non-blocking reference cache
+     - window rows in request order
+   * - ``ids_mci``
+     - six-tap and bilinear interpolation, averaging, weighting
+     - prediction 4x4 blocks
+   * - ``ids_ipr``
+     - intra prediction, intra 8x8 reference filter, reconstruction
+     - unfiltered 4x4 blocks
+   * - ``ids_dbf``
+     - boundary strength, edge filters, adjacent memory
+     - filtered row segments
+   * - ``ids_axi``
+     - AXI arbitration, ID allocation, frame write-back, row spill
+     - AXI transactions
+
+4.1 Interfaces between units
+----------------------------
+
+Every unit boundary is a SystemVerilog interface with modports, defined in
+``rtl/if``. The record types are in ``ids_pkg``. The table below names them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - From, to
+     - Contents
+   * - ``ids_pic_if``
+     - ``ids_cmd`` to all
+     - parameters, scaling matrices, descriptor, DPB table, completion and
+       error reporting, quiesce
+   * - ``ids_rd_if``, ``ids_wr_if``
+     - clients to ``ids_axi``
+     - memory reads and writes with a client tag
+   * - ``ids_bits_if``
+     - ``ids_bsr`` to the entropy decoder
+     - 64-bit RBSP window, bits ahead of the stop bit, slice start and end
+   * - ``ids_slice_if``
+     - ``ids_bsr`` to ``ids_mbp`` and ``ids_mci``
+     - slice header and list table of one of two banks, bank release
+   * - ``ids_mbsyn_if``
+     - entropy decoder to ``ids_mbp``
+     - slice start, macroblock syntax, slice end, picture end
+   * - ``ids_nbctx_if``
+     - ``ids_mbp`` to the entropy decoder
+     - neighbour context of the macroblock about to be decoded
+   * - ``ids_coef_if``
+     - entropy decoder to ``ids_itq``
+     - coefficient chunks, commit or discard of the open slot
+   * - ``ids_mbinfo_if``
+     - ``ids_mbp`` to ``ids_itq`` and ``ids_ipr``
+     - modes, QP, availability, residual flag
+   * - ``ids_dbfinfo_if``
+     - ``ids_mbp`` to ``ids_dbf``
+     - deblocking parameters, motion and reference identity per block
+   * - ``ids_mvpart_if``
+     - ``ids_mbp`` to ``ids_ref`` and ``ids_mci``
+     - merged partitions with resolved slots
+   * - ``ids_refpix_if``
+     - ``ids_ref`` to ``ids_mci``
+     - one 21-byte or two 13-byte window rows
+   * - ``ids_resid_if``, ``ids_pred_if``, ``ids_recon_if``
+     - back end
+     - 4x4 blocks in the standard's block order
+   * - ``ids_pix_if``
+     - ``ids_dbf`` to ``ids_axi``
+     - 16-byte row segments of final pixels
+
+4.2 Slice parameters
+--------------------
+
+Slice parameters travel with the macroblock stream as a slice-start token. The
+wide part (two lists of frame entries with slot, long-term flag, POCs and explicit
+weights) is broadcast by ``ids_bsr`` into a per-unit copy of one of two banks,
+selected alternately per slice. A unit releases a bank when it consumes the next
+slice's token or the end of the picture, and ``ids_bsr`` writes a bank again only
+after ``ids_mbp`` and ``ids_mci`` have both released it. A unit therefore never
+applies the next slice's parameters to the current slice's macroblocks.
+
+4.3 Commit of a macroblock
+--------------------------
+
+The entropy decoders send a macroblock's syntax record, and commit its residual
+slot, only when the whole macroblock has decoded without error. On an error the
+open slot is discarded and the slice is closed. No downstream unit, ``ids_ref`` in
+particular, ever holds part of a macroblock that is later concealed.
+
+4.4 Residual buffer
+-------------------
+
+The residual buffer in ``ids_itq`` holds four macroblock slots of 27 chunks. A
+chunk is 16 levels in scan order. Chunks 0 to 15 hold the luma 4x4 blocks, 16 the
+Intra16x16 DC, 17 and 18 the chroma DC of Cb and Cr, 19 to 22 the Cb AC blocks and
+23 to 26 the Cr AC blocks. An 8x8 block of quadrant q occupies chunks 4q to 4q+3,
+chunk 4q+k holding 8x8 scan positions 4i+k, which is the order CAVLC decodes them
+in. A per-slot coded mask marks the chunks written, and the others read as zero,
+so stale values are never used. Writes come as whole chunks because the RAM
+macros have no write mask.
+
+4.5 Entropy neighbour context
+-----------------------------
+
+``ids_mbp`` keeps the context that the entropy decoders read from neighbouring
+macroblocks in its own line store and left-pair registers. It depends on syntax
+only, never on derived motion, so it is updated as each syntax record arrives.
+The answer to a request is already resolved to the standard's condition flags and
+nA/nB counts for the current macroblock's frame or field mode. For the ref_idx
+condition of a frame macroblock beside a field neighbour in MBAFF the standard
+tests ref_idx greater than 1, so the store keeps both "greater than 0" and
+"greater than 1" per partition and list.
+
+5. Pipeline and budgets
+=======================
+
+Between the front end and the back end sit the residual buffer (four macroblock
+slots), the record FIFOs of ``ids_mbp`` and a two-slot prediction buffer in
+``ids_mci``. The back end consumes every stream in macroblock order, and each
+joining point asserts that the macroblock numbers agree.
+
+The per-macroblock cycle budgets of the large build for a typical inter
+macroblock of the throughput set are listed below. The small build has four times
+the budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Budget (cycles)
+     - Basis
+   * - ``ids_cabac``
+     - bins / 2
+     - two bins per cycle, at least 1.5 on QP 22 I slices
+   * - ``ids_mbp``
+     - 40
+     - one partition motion vector per cycle, 16 partitions, two lists
+   * - ``ids_ref`` tag stage
+     - 60
+     - one 21-byte row or two 13-byte rows per cycle
+   * - ``ids_mci``
+     - 100
+     - 16 pixels per cycle, 2 x (21 + 9) rows for a bi-predicted 16x16
+   * - ``ids_itq``
+     - 30
+     - one 4x4 block per cycle, 27 blocks with the DC blocks
+   * - ``ids_ipr``
+     - 80
+     - three-cycle recursion per intra 4x4 block, one block per cycle inter
+   * - ``ids_dbf``
+     - 60
+     - 48 line segments at four per cycle, plus turnaround
+   * - ``ids_axi`` write-back
+     - 24
+     - 24 beats of 16 bytes
+
+Partitions with equal motion are merged in ``ids_mbp``, so a skipped or direct B
+macroblock whose quadrants share motion is fetched and interpolated as one 16x16
+window per list. Read occupancy follows Little's law. Each outstanding read holds
+its slot for about 204 cycles, so 8 slots carry about 23 bursts per 600-cycle
+macroblock and 32 slots about 23 bursts per 150 cycles.
+
+The CABAC engine is the one loop that cannot be cut by a register. Its two-bin
+step closes in one cycle. Both candidate contexts of the second bin sit in context
+cache registers, the second bin is computed for both outcomes of the first with
+rLPS taken for each range quadrant, a repeated context is forwarded, and only
+context prefetch, binarization control and output are pipelined, following *A
+160k-Gate H.264/AVC Decoder for HDTV* (CABAC section).
+
+6. Memory system
+================
+
+6.1 AXI traffic
+---------------
+
+Every transaction is an INCR burst aligned to its own size, so no burst crosses a
+4 KB boundary. The ID ranges, outstanding limits and ordering rules are part of
+the interface specification.
+
+6.2 Reference cache
+-------------------
+
+The cache sits in front of ``ids_mci``. It holds 64-byte lines of one picture row
+and is set-associative, 32 KB or 8 KB. The set index is formed from the picture
+row and the 64-byte column band with row bits folded in, so that a power-of-two
+pitch does not send every row of a window to one set. Every valid bit is cleared
+at the start of each picture, because the host reuses buffers. The tag stage
+computes the partition-sized window (luma (w+5)x(h+5) with a fractional vector,
+wxh without, chroma (w/2+1)x(h/2+1) on the interleaved plane), clamps it to the
+picture, looks up one window row per cycle, allocates miss entries and issues
+fills. Lines referenced by a pending request are locked until the data stage has
+read them. The data stage works in request order and delivers one row of up to 21
+bytes, or two rows of up to 13 bytes, per cycle.
+
+Data RAM banks are selected by the 16-byte word and the two low bits of the
+picture row. The plan selected banks by row parity only, which conflicts when a
+field reference of an MBAFF field macroblock reads rows y and y+2 in one cycle.
+With two row bits, rows y and y+1 and rows y and y+2 always fall in different
+banks.
+
+6.3 Line stores and spill
+-------------------------
+
+``ids_ipr``, ``ids_dbf`` and ``ids_mbp`` each keep a line store of the macroblock
+row above. In the large build each is an on-chip RAM indexed by macroblock column.
+In the small build each is a window of 16 columns, which the row spill engine in
+``ids_axi`` backs with the spill region.
+
+6.4 Co-located motion
+---------------------
+
+For every decoded picture ``ids_mbp`` writes one 128-byte record per macroblock to
+the picture's motion buffer. The record keeps, per 4x4 block, the motion vector,
+refIdxCol as the co-located picture used it and the slot and parity of the picture
+referred to. Spatial direct needs refIdxCol equal to 0, which a slot number cannot
+tell when a list holds one picture twice. Long-term status is taken from the
+current DPB table by slot, because marking can change after the record was
+written. B pictures read the record of RefPicList1[0] ahead of need. Buffered
+records are tagged with their source slot and refetched when a later slice's
+RefPicList1[0] differs, because slices of one picture may order their lists
+differently.
+
+6.5 Write-back
+--------------
+
+``ids_dbf`` releases a row segment only when no later edge can change it. The
+write-back buffer in ``ids_axi`` combines segments of four adjacent macroblocks
+into 64-byte bursts, with WSTRB limited to the picture width at the right edge.
+
+7. Errors and concealment
+=========================
+
+The entropy decoders detect truncated slice data, illegal syntax (values out of
+range, invalid codes, ref_idx beyond the active list), a macroblock count past the
+picture and a CABAC end_of_slice_flag that disagrees with the position of the RBSP
+stop bit. cabac_zero_words and trailing zero bytes after the stop bit are legal
+and ignored. In each error case the slice is closed and flagged, and ``ids_mbp``
+conceals its remaining macroblocks up to the next slice's first macroblock or the
+end of the picture. Macroblocks that no slice covered are concealed the same way.
+A slice whose first macroblock is not beyond the last decoded one is dropped and
+flagged.
+
+A concealed macroblock is decoded as an inter macroblock with zero motion, no
+residual and the slice QP, from the nearest reference (smallest POC distance,
+ties to the lower slot). Without any reference it is mid-grey. It takes part in
+deblocking as a skipped inter macroblock. In MBAFF it keeps its pair's field flag
+when the other macroblock of the pair was decoded.
+
+A reference list entry inside the active list that holds no picture, which legal
+syntax can reach after a lost reference, is filled with the concealment reference
+and flagged, so reads stay inside a DPB buffer. A P or B slice with no reference
+at all is closed as an error and concealed.
+
+Values that leave the standard's ranges are saturated at the range limit and
+flagged. Stream reads past the buffer return zero and flag truncation. AXI error
+responses are counted and flagged, and decoding continues. Every loop is bounded,
+so a picture always completes.
+
+8. Datapath sizing
+==================
+
+Widths follow the standard's ranges. Coefficients and the intermediate values of
+the 4x4 and 8x8 inverse transforms are 16-bit signed, the six-tap intermediate of
+the centre half-sample position is kept at its full range, and the weighted
+prediction rounding is sized for the largest weight and offset. Bound checker
+modules assert that no value leaves its range without the range error being
+flagged, that the CABAC range stays within 256 to 510 with the offset below it,
+that every macroblock of a slice retires exactly once in decode order, and that
+every reference read lands inside a DPB slot's buffer.

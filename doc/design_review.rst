@@ -1,0 +1,213 @@
+====================================
+Idstein-AVCD Design Review Findings
+====================================
+
+1. Scope
+========
+
+The architecture plan was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second review of the plan added five cases. Each
+finding below gives the failing case, its severity, the fix taken into the
+architecture (or the reason for none) and the test or run that covers it. The
+status column says whether that test runs today.
+
+2. Findings of the first review
+===============================
+
+The first review's findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - 1
+     - Two serial regular CABAC bins take about 3.4 ns against the 3.0 ns
+       clock, and splitting the loop gives at most one bin per cycle.
+     - high
+     - The range, offset and context loop closes in one cycle, bin 2 is
+       computed for both outcomes of bin 1 with rLPS per range quadrant, and
+       only prefetch and output are pipelined.
+     - ``make synth`` on the CABAC engine, bins-per-cycle figure on QP 22
+       I slices
+     - not built
+   * - 2
+     - The co-located record holds a slot number, so spatial direct cannot
+       tell refIdxCol 0 when a list holds one frame twice, and a stored
+       long-term flag goes stale after MMCO 3.
+     - high
+     - Store refIdxCol per block and take long-term status from the current
+       DPB table by slot.
+     - B stream with spatial direct and duplicated references (weightp),
+       project stream with MMCO 3 before a temporal-direct B picture
+     - not built
+   * - 3
+     - A freed reference buffer is rewritten while its old lines sit in the
+       reference cache, and the next picture hits them.
+     - high
+     - Clear every valid bit at each picture start.
+     - ``test-top`` long small-picture IPPP stream with rotating buffers
+     - see verification
+   * - 4
+     - An error inside a macroblock after its motion went downstream shifts
+       every later prediction, and a concealed bottom field macroblock
+       leaves rows unwritten.
+     - high
+     - Commit a macroblock only when it decodes without error, and a
+       concealed macroblock keeps its pair's field flag.
+     - truncation and corruption streams cut in residual data and in a later
+       partition's mvd, checked against the reference model's concealment
+     - see verification
+   * - 5
+     - mb_qp_delta to QP 51 and a level of 10 overflow the 16-bit transform
+       range with legal syntax.
+     - high
+     - Saturate at the standard's range, flag a range error, assert only
+       that no value leaves its range unflagged, and saturate the same way in
+       the model.
+     - ``ids_itq`` unit test with oversized levels, range flag clear on
+       every x264 stream
+     - see verification
+   * - 6
+     - A DPB table read that returns DECERR gives zero addresses and the
+       picture is written from address 0. Out-of-limit fields break the same
+       rule.
+     - high
+     - ``ids_cmd`` validates everything fetched before the first write and
+       rejects the picture with no pixel or motion write.
+     - harness rejection tests with error responses and each out-of-limit
+       field
+     - see verification
+   * - 7
+     - A reset in the middle of a W burst, a fill returning after reset on a
+       reused ID, and a stale B response all corrupt the next picture.
+     - high
+     - The hardware reset is the AXI interface reset. The soft reset
+       quiesces the port before resetting the decoding state.
+     - harness resets in the middle of pictures with an APB access in the
+       first cycle after each, ``ids_axi`` unit quiesce test
+     - see verification
+   * - 8
+     - Direct and skipped B macroblocks arrive as four bi-predicted 8x8
+       partitions and overrun the reference and interpolation budgets.
+     - high
+     - Merge partitions with equal motion before ``ids_ref``, and take two
+       rows of a narrow window per cycle.
+     - cycles per macroblock on IBBP spatial-direct streams
+     - not built
+   * - 9
+     - Eight outstanding reads at 200 cycles carry about 1,500 bytes per
+       600-cycle macroblock, short of a bi-predicted macroblock's needs.
+     - high
+     - Long bursts for sequential traffic, a reserved read slot only while
+       its class has a request, and a cache set index that keeps the column
+       band resident. The size and the targets stand.
+     - bytes per inter macroblock and cycles per macroblock on the small
+       build
+     - see verification
+   * - 10
+     - Sets indexed by address bits with a 2048-byte pitch send every row
+       of a column band to one set.
+     - high
+     - Set index from the picture row and column band with row bits folded
+       in.
+     - power-of-two pitch runs on both builds
+     - see verification
+   * - 11
+     - The descriptor ring holds one usable entry because the next
+       descriptor needs the marking of the current picture, and set-up of
+       about 2,000 cycles dominates small pictures.
+     - medium
+     - The host reads each first slice header as far as
+       dec_ref_pic_marking, and the throughput set uses pictures of at least
+       900 macroblocks.
+     - harness runs with four descriptors queued, status record fields
+       cross-checked against the harness's own parse
+     - see verification
+   * - 12
+     - A frame macroblock over a field co-located pair reads 4x4 rows 1 and
+       2, which a corner-only record lacks.
+     - high
+     - Under direct_8x8_inference the record keeps the outer-column block of
+       every 4x4 row.
+     - MBAFF B stream with mixed frame and field co-located pairs
+     - not built
+   * - 13
+     - Two field references of one frame compare equal by slot, giving bS 0
+       where the standard gives 1.
+     - high
+     - The reference identity for deblocking is slot and parity.
+     - MBAFF P stream with two or more field references
+     - not built
+   * - 14
+     - Eight read slots run at about 89% occupancy on the small build.
+     - high
+     - Little's-law budget, long bursts for spill and co-located records,
+       one 128-byte fill when both lines of a row miss.
+     - read-slot occupancy reported with the cycle figures
+     - not built
+
+3. Cases of the second review
+=============================
+
+The second review's cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - S1
+     - The DPB holds one reference while num_ref_idx_l0_active is 2, and a
+       macroblock codes ref_idx 1. The entry has no slot, so the fetch reads
+       a stale or current buffer.
+     - high
+     - ``ids_bsr`` fills each empty active entry with the concealment
+       reference and flags it. A P or B slice without any reference is
+       closed as an error and concealed.
+     - ``ids_bsr`` unit test with a synthetic DPB table
+     - see verification
+   * - S2
+     - Two-row reads of a field reference hit rows y and y+2, which share
+       banks when banks are selected by row parity.
+     - high
+     - Banks selected by the two low bits of the picture row.
+     - ``ids_ref`` unit test with field-reference windows
+     - see verification
+   * - S3
+     - Co-located records prefetched for one slice's RefPicList1[0] are
+       used by the next slice, whose list names another picture.
+     - high
+     - Buffered records carry their source slot and are refetched when it
+       differs.
+     - project-written B stream with per-slice list modification
+     - not built
+   * - S4
+     - cabac_zero_words after the stop bit make end_of_slice disagree with
+       the end of the NAL unit, so a good slice is flagged and its last
+       macroblock concealed.
+     - medium
+     - The stop bit is located ignoring trailing zero bytes and
+       cabac_zero_words, and end_of_slice is compared with it.
+     - ``ids_bsr`` unit test with cabac_zero_words appended
+     - see verification
+   * - S5
+     - A frame macroblock beside a field neighbour with ref_idx 1 needs
+       "ref_idx greater than 1" for its CABAC context, which a single stored
+       bit cannot give.
+     - high
+     - The neighbour context keeps both comparisons and resolves the
+       condition for the current macroblock.
+     - MBAFF CABAC P stream
+     - not built

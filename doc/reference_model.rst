@@ -1,0 +1,240 @@
+======================================
+Idstein-AVCD Transaction-Level Model
+======================================
+
+1. Overview
+===========
+
+The reference model is a C++17 macroblock-level H.264 decoder written from
+ITU-T H.264. It decodes an Annex B byte stream, writes the decoded frames as
+raw 4:2:0 planar (I420) or NV12 samples, and can emit a line-oriented trace of
+every syntax element and intermediate value of each macroblock. Unit
+testbenches call its individual stages through a C interface, and the
+top-level harness checks error streams against its concealment rules.
+
+The model has no dependency beyond the C++ standard library. Its sources are in
+``dv/model`` and it is built into ``build/model``.
+
+2. Coverage
+===========
+
+The model decodes the High profile toolset for 8-bit 4:2:0 frame pictures:
+I, P and B slices in CAVLC and CABAC, Intra 4x4, 8x8 and 16x16 prediction, the
+8x8 transform, scaling matrices from the SPS and PPS with both fall-back rule
+sets, I_PCM (with CABAC engine re-initialization), constrained intra
+prediction, several slices per picture, every deblocking mode
+(disable_deblocking_filter_idc 0, 1 and 2 with filter offsets), up to 16
+reference frames, long-term references and every memory management control
+operation, reference list initialization and modification, spatial and
+temporal direct prediction with and without direct_8x8_inference, and
+explicit and implicit weighted prediction. All three picture order count types
+are supported.
+
+The following are rejected with an unsupported flag: field pictures, MBAFF,
+data partitioning, slice groups, bit depths above 8, chroma formats other than
+4:2:0 and transform bypass. Gaps in frame_num are not filled with non-existing
+frames.
+
+3. Command Line
+===============
+
+The driver is used as ``ids_model [options] input.264 output.yuv``. Its options
+are listed below.
+
+============================  ==========================================================
+Option                        Effect
+============================  ==========================================================
+``--nv12``                    Writes NV12 instead of I420.
+``--decode-order``            Writes frames in decode order instead of output order.
+``--trace FILE``              Writes the macroblock trace to FILE.
+``--bins``                    Adds every CABAC bin to the trace.
+============================  ==========================================================
+
+Frames are written in output order by default. A decoded frame enters an
+output queue, and the frame with the smallest picture order count leaves when
+the queue holds more frames than max_num_reorder_frames of the VUI (16 when the
+VUI does not give it). The queue is emptied in order at an IDR picture, after a
+picture with memory_management_control_operation 5, and at the end of the
+stream. The frame cropping rectangle of the SPS is applied.
+
+4. Trace Format
+===============
+
+The trace has one record per line. Each line begins with a tag, followed by
+the decoding-order macroblock address where one applies, and then by
+``name=value`` fields or by a list of integers. The tags are listed below in
+the order in which they appear for a picture.
+
+=========  ==========================================================================
+Tag        Fields
+=========  ==========================================================================
+SLICE      Slice index, then every slice header field: first_mb, type, nal_type,
+           nal_ref_idc, pps, frame_num, idr_pic_id, poc_lsb, delta_poc_bottom,
+           delta_poc0, delta_poc1, the derived poc, direct_spatial,
+           num_ref_override, num_ref_l0, num_ref_l1, mod_l0, mod_l1,
+           no_output_prior, long_term_ref, adaptive, mmco (count), cabac_init_idc,
+           slice_qp_delta, slice_qp, disable_deblocking, alpha_offset and
+           beta_offset (both as the coded _div2 values).
+REFMOD     One ref_pic_list_modification operation: list, idc and value.
+MMCO       One memory_management_control_operation and its arguments.
+REFLIST    One final reference list entry: list, idx, slot, pic (a unique picture
+           identity), poc, frame_num and long_term.
+WPDENOM    luma_log2_weight_denom and chroma_log2_weight_denom.
+WP         One pred_weight_table entry: list, idx, flags, weights and offsets.
+MB         Syntax of one macroblock: slice, type, mb_type, cbp, qp_delta,
+           t8x8 (transform_size_8x8_flag), sub (the four sub_mb_type values),
+           i16_mode and chroma_mode.
+MBS        Derived state: qpy, qpcb and qpcr, then either ipred (the sixteen
+           intra prediction modes by 4x4 block index) or l0 and l1, each holding
+           ref_idx:mvx:mvy for the sixteen 4x4 blocks.
+COEF       Levels of one coded block in scan order: lumadc, luma4x4 n,
+           luma8x8 n, chromadc c or chromaac n (Cb blocks 0 to 3, Cr 4 to 7).
+PRED       Prediction samples of one 4x4 block: address, plane (0 Y, 1 Cb,
+           2 Cr), block index, sixteen samples in raster order.
+RES        Residual samples of one 4x4 block, same layout as PRED.
+ERR        A closed slice or a dropped slice, with the error flags.
+CONCEAL    A concealed macroblock, its QP and the reference slot used.
+BINS       Per slice, the number of regular, bypass and terminate bins.
+BIN        With ``--bins``, one decoded bin: ctx (ctxIdx, ``bypass`` or 276 for
+           terminate), bin, and range and offset after the bin.
+REC        Reconstructed samples before deblocking, one 4x4 block per line.
+DBF        Samples after deblocking, one 4x4 block per line.
+PIC        End of picture: id, poc, frame_num and the error flags.
+=========  ==========================================================================
+
+Luma blocks are numbered by luma4x4BlkIdx and chroma blocks in raster order.
+REC and DBF lines are written once the whole picture is decoded, so DBF holds
+the final samples, including the changes made by the filtering of later
+macroblocks.
+
+5. Errors and Concealment
+=========================
+
+The model defines the decoder's behaviour on bad input, so that error streams
+can be checked against it. The error flags are listed below. They are reported
+per picture on standard error and in the PIC trace line.
+
+=======  =================  ================================================================
+Bit      Name               Cause
+=======  =================  ================================================================
+0x001    syntax             Invalid code or value out of range in slice data or a header.
+0x002    truncated          Slice data ended before the slice was complete.
+0x004    mb_overrun         Macroblock count ran past the end of the picture.
+0x008    cabac_end          end_of_slice_flag disagrees with the end of the NAL unit.
+0x010    slice_order        first_mb_in_slice not above the last decoded macroblock.
+0x020    range              A coefficient or transform value was saturated.
+0x040    missing_ref        A reference list entry held no picture.
+0x080    uncovered          Macroblocks that no slice covered were concealed.
+0x100    unsupported        A stream feature outside the model's coverage was found.
+=======  =================  ================================================================
+
+A syntax error, a truncated slice, a macroblock count past the picture or a
+CABAC end_of_slice_flag that disagrees with the end of the NAL unit closes the
+slice. The macroblock in which the error happened and all later macroblocks up
+to the first macroblock of the next slice, or the end of the picture, are
+concealed. A macroblock that completed before the error is kept. The
+end_of_slice_flag check passes when the bit position after the terminating bin
+is at most one past the rbsp_stop_one_bit and at most 16 bits before it, since
+an encoder may pad the arithmetic code word before the stop bit. Trailing zero
+bytes and cabac_zero_words after the stop bit are legal.
+
+A concealed macroblock is an inter macroblock with zero motion and no
+residual. Its samples are copied from the co-located samples of the nearest
+reference picture, which is the reference with the smallest absolute picture
+order count distance to the current picture, ties going to the lower slot. A
+picture takes the lowest free slot when it is marked as a reference and keeps it
+while it stays a reference. With no reference picture the samples are 128. In
+deblocking a concealed macroblock is treated as a skipped inter macroblock
+with the slice QP of the slice that was closed, and with that slice's filter
+parameters. Macroblocks that no slice covered are concealed the same way, using
+the QP and filter parameters of the slice before them.
+
+A slice whose first_mb_in_slice is not above the last decoded macroblock is
+dropped. A reference list entry inside the active list that holds no picture
+is filled with the concealment reference. A P or B slice without any reference
+picture is closed at its first macroblock. Coefficients after scaling and all
+intermediate values of the inverse transforms are saturated to the range
+-32768 to 32767.
+
+6. C Interface
+==============
+
+The header ``dv/model/ids_model_api.h`` declares a C interface to the stages of
+the model. Arrays of coefficients and samples are in raster order. The
+functions are listed below.
+
+===============================  ============================================================
+Function                         Purpose
+===============================  ============================================================
+ids_decode_stream                Decodes a whole stream to a YUV file and an optional trace.
+ids_dequant4x4, ids_dequant8x8   Scaling of a 4x4 or 8x8 block (clause 8.5.12.1).
+ids_idct4x4, ids_idct8x8         Inverse transforms with the final rounding shift.
+ids_luma_dc_transform            Intra 16x16 DC transform and scaling.
+ids_chroma_dc_transform          4:2:0 chroma DC transform and scaling.
+ids_range_error                  Reads and clears the saturation flag.
+ids_intra_pred                   Intra 4x4, 8x8 (with reference filtering), 16x16 or
+                                 chroma prediction from neighbour samples.
+ids_luma_interp                  Six-tap luma interpolation from a reference window.
+ids_chroma_interp                Bilinear chroma interpolation from a reference window.
+ids_weighted_pred                Default, explicit or implicit sample weighting.
+ids_boundary_strength            bS of one block pair from its inputs.
+ids_filter_indices               indexA and indexB from qPav and the filter offsets.
+ids_filter_line                  Filters one line segment across an edge.
+ids_cavlc_block                  Parses one residual_block_cavlc from a bit buffer.
+ids_cabac_create, _destroy       CABAC engine on a bit buffer.
+ids_cabac_init_contexts          Context initialization for a slice type and QP.
+ids_cabac_init_engine            Arithmetic decoder initialization.
+ids_cabac_decode_decision        One regular bin.
+ids_cabac_decode_bypass          One bypass bin.
+ids_cabac_decode_terminate       One terminate bin.
+ids_cabac_state, _context        Range, offset and bit position; one context's state.
+===============================  ============================================================
+
+``make -f dv/model/model.mk model`` builds ``build/model/libids_model.a`` for
+the testbenches and the driver ``build/model/ids_model``.
+
+7. Comparison With ffmpeg
+=========================
+
+``make model-check`` builds the model, generates streams with ffmpeg's libx264
+from lavfi sources into ``build/model/streams``, decodes each with ffmpeg to
+yuv420p and with the model, and compares the two byte for byte. The streams
+are listed below with the result of the last run, which took about 30 seconds on three cores.
+
+==================  =========  =====================================================  ======
+Stream              Size       Encoder settings                                       Result
+==================  =========  =====================================================  ======
+i_cavlc_64          64x64      CAVLC, I only, QP 26, no 8x8 transform                 match
+i_cabac_64          64x64      CABAC, I only, QP 22, no 8x8 transform                 match
+i_cavlc_8x8         96x64      CAVLC, I only, QP 24, 8x8 transform                    match
+i_cabac_8x8         96x64      CABAC, I only, QP 24, 8x8 transform                    match
+p1_cavlc_176        176x144    CAVLC, IPPP, 1 reference, no 8x8 transform             match
+p3_cavlc_176        176x144    CAVLC, IPPP, 3 references                              match
+p1_cabac_176        176x144    CABAC, IPPP, 1 reference, no 8x8 transform             match
+p3_cabac_352        352x288    CABAC, IPPP, 3 references                              match
+cqm_jvt             128x96     CABAC, cqm=jvt                                         match
+cqm_file            128x96     CAVLC, custom matrices from a cqmfile                  match
+constrained         128x96     CABAC, constrained intra prediction                    match
+slices4             176x144    CABAC, 4 slices                                        match
+slices4_cavlc       176x144    CAVLC, 4 slices                                        match
+deblock_off         128x96     CABAC, deblock offsets -3,2                            match
+no_deblock          128x96     CAVLC, deblocking disabled                             match
+wide_3840           3840x32    CABAC, 2 references                                    match
+noise_qp22          128x96     CABAC, QP 22, temporal noise                           match
+weightp2            176x144    CABAC, fade, weightp=2                                 match
+b2_spatial          176x144    CABAC, 2 B frames, spatial direct                      match
+b3_temporal         176x144    CABAC, 3 B frames, temporal direct                     match
+b2_cavlc            128x96     CAVLC, 2 B frames                                      match
+b3_weightb          176x144    CABAC, fade, 3 B frames, weightb, B pyramid            match
+b_pyramid_352       352x288    CABAC, 3 B frames, 4 references, weightp=2             match
+p_noise_352         352x288    CAVLC, QP 22, noise, 3 references                      match
+b_temporal_cqm      176x144    CAVLC, temporal direct, cqm=jvt, noise                 match
+b_slices3           176x144    CABAC, 2 B frames, 3 slices, deblock 2,-1              match
+idr_gop5            128x96     CABAC, 2 B frames, IDR every 5 frames                  match
+mbaff               176x144    CABAC, interlaced=1, tff                               no
+==================  =========  =====================================================  ======
+
+The MBAFF stream does not match because MBAFF is not implemented. I_PCM,
+explicit bi-prediction weights, long-term references with MMCO and
+disable_deblocking_filter_idc 2 are decoded by the model but are not produced
+by libx264, so they have not been compared against ffmpeg.

@@ -1,0 +1,89 @@
+#!/bin/bash
+# ============================================================================
+# check_model.sh : compare ids_model against ffmpeg on x264 streams
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD_DIR:-$root/build/model}
+streams=$build/streams
+mkdir -p "$streams"
+command -v ffmpeg >/dev/null || { echo "check_model: ffmpeg not found"; exit 1; }
+
+# build
+srcs=$(ls "$root"/dv/model/*.cpp | grep -v ids_streamgen)
+g++ -std=c++17 -O2 -Wall -o "$build/ids_model" $srcs || { echo "check_model: build failed"; exit 1; }
+
+# custom quantization matrices
+cat > "$build/custom.cqm" << 'CQM'
+INTRA4X4_LUMA =
+6,12,19,26,12,19,26,31,19,26,31,35,26,31,35,40
+INTRA4X4_CHROMAU =
+8,14,20,26,14,20,26,30,20,26,30,34,26,30,34,38
+INTRA4X4_CHROMAV =
+8,14,20,26,14,20,26,30,20,26,30,34,26,30,34,38
+INTER4X4_LUMA =
+10,14,20,24,14,20,24,27,20,24,27,30,24,27,30,34
+INTER4X4_CHROMAU =
+12,16,20,24,16,20,24,28,20,24,28,32,24,28,32,36
+INTER4X4_CHROMAV =
+12,16,20,24,16,20,24,28,20,24,28,32,24,28,32,36
+INTRA8X8_LUMA =
+6,10,13,16,18,23,25,27,10,11,16,18,23,25,27,29,13,16,18,23,25,27,29,31,16,18,23,25,27,29,31,33,18,23,25,27,29,31,33,36,23,25,27,29,31,33,36,38,25,27,29,31,33,36,38,40,27,29,31,33,36,38,40,42
+INTER8X8_LUMA =
+9,13,15,17,19,21,22,24,13,13,17,19,21,22,24,25,15,17,19,21,22,24,25,27,17,19,21,22,24,25,27,28,19,21,22,24,25,27,28,30,21,22,24,25,27,28,30,32,22,24,25,27,28,30,32,33,24,25,27,28,30,32,33,35
+CQM
+
+# name | lavfi source | frames | x264 options
+cases=(
+  "i_cavlc_64|testsrc=size=64x64|3|-coder 0 -qp 26 -g 1 -x264-params 8x8dct=0"
+  "i_cabac_64|testsrc2=size=64x64|3|-coder 1 -qp 22 -g 1 -x264-params 8x8dct=0"
+  "i_cavlc_8x8|mandelbrot=size=96x64|3|-coder 0 -qp 24 -g 1"
+  "i_cabac_8x8|mandelbrot=size=96x64|3|-coder 1 -qp 24 -g 1"
+  "p1_cavlc_176|testsrc=size=176x144|8|-coder 0 -qp 28 -bf 0 -refs 1 -x264-params 8x8dct=0"
+  "p3_cavlc_176|testsrc2=size=176x144|8|-coder 0 -qp 26 -bf 0 -refs 3"
+  "p1_cabac_176|testsrc2=size=176x144|8|-coder 1 -qp 28 -bf 0 -refs 1 -x264-params 8x8dct=0"
+  "p3_cabac_352|testsrc=size=352x288|6|-coder 1 -qp 24 -bf 0 -refs 3"
+  "cqm_jvt|testsrc2=size=128x96|6|-coder 1 -qp 26 -bf 0 -x264-params cqm=jvt"
+  "cqm_file|smptebars=size=128x96|6|-coder 0 -qp 26 -bf 0 -x264-params cqmfile=$build/custom.cqm"
+  "constrained|testsrc=size=128x96|6|-coder 1 -qp 27 -bf 0 -x264-params constrained-intra=1"
+  "slices4|testsrc2=size=176x144|6|-coder 1 -qp 25 -bf 0 -x264-params slices=4"
+  "slices4_cavlc|testsrc=size=176x144|6|-coder 0 -qp 30 -bf 0 -x264-params slices=4"
+  "deblock_off|mandelbrot=size=128x96|6|-coder 1 -qp 30 -bf 0 -x264-params deblock=-3,2"
+  "no_deblock|testsrc2=size=128x96|6|-coder 0 -qp 29 -bf 0 -x264-params no-deblock=1"
+  "wide_3840|testsrc2=size=3840x32|3|-coder 1 -qp 27 -bf 0 -refs 2"
+  "noise_qp22|testsrc=size=128x96,noise=alls=20:allf=t|6|-coder 1 -qp 22 -bf 0 -refs 2"
+  "weightp2|testsrc2=size=176x144,fade=in:0:6|8|-coder 1 -qp 26 -bf 0 -refs 3 -x264-params weightp=2"
+  "b2_spatial|testsrc2=size=176x144|10|-coder 1 -qp 26 -bf 2 -refs 3 -x264-params direct=spatial"
+  "b3_temporal|testsrc=size=176x144|10|-coder 1 -qp 28 -bf 3 -refs 3 -x264-params direct=temporal:b-pyramid=0"
+  "b2_cavlc|testsrc2=size=128x96|10|-coder 0 -qp 27 -bf 2 -refs 2"
+  "b3_weightb|testsrc2=size=176x144,fade=in:0:8|10|-coder 1 -qp 26 -bf 3 -x264-params weightb=1:b-pyramid=normal"
+  "b_pyramid_352|testsrc2=size=352x288|12|-coder 1 -qp 30 -bf 3 -refs 4 -x264-params b-pyramid=normal:weightp=2:direct=auto"
+  "p_noise_352|mandelbrot=size=352x288,noise=alls=12:allf=t|6|-coder 0 -qp 22 -bf 0 -refs 3"
+  "b_temporal_cqm|smptebars=size=176x144,noise=alls=8:allf=t|10|-coder 0 -qp 28 -bf 2 -x264-params direct=temporal:cqm=jvt"
+  "b_slices3|testsrc=size=176x144|10|-coder 1 -qp 24 -bf 2 -x264-params slices=3:deblock=2,-1"
+  "idr_gop5|testsrc2=size=128x96|14|-coder 1 -qp 27 -bf 2 -g 5 -x264-params scenecut=0"
+  "mbaff|testsrc2=size=176x144|6|-coder 1 -qp 26 -bf 2 -flags +ildct -x264-params interlaced=1:tff=1"
+)
+
+pass=0
+fail=0
+for c in "${cases[@]}"; do
+  IFS='|' read -r name src frames opts <<< "$c"
+  s=$streams/$name
+  # shellcheck disable=SC2086
+  if ! ffmpeg -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$s.264" ||
+     ! ffmpeg -v error -y -i "$s.264" -f rawvideo -pix_fmt yuv420p "$s.gold.yuv"; then
+    echo "FAIL $name (stream generation)"
+    fail=$((fail + 1))
+    continue
+  fi
+  if "$build/ids_model" "$s.264" "$s.yuv" 2> "$s.err" && cmp -s "$s.yuv" "$s.gold.yuv"; then
+    echo "PASS $name"
+    pass=$((pass + 1))
+  else
+    echo "FAIL $name"
+    fail=$((fail + 1))
+  fi
+done
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]

@@ -9,25 +9,34 @@ yosys read_slang --top ids_top -G SMALL=$small -f $rtl_f
 yosys hierarchy -check -top ids_top
 yosys proc
 
-# Undriven nets: read_slang ties every undriven variable to x, so any x
-# constant left after proc is an undriven net (the RTL assigns no x).
+# Undriven nets: read_slang ties an undriven variable to x through a buffer
+# cell, so a $buf whose input is all x and whose output is a named net marks
+# one. Other x constants (unreachable function returns) are left alone.
 set il_file $::env(ELAB_DIR)/ids_top_$small.il
 yosys write_rtlil $il_file
 set fh [open $il_file r]
 set undriven 0
+set in_buf 0
+set buf_all_x 0
 while {[gets $fh line] >= 0} {
-  if {[regexp {^\s*connect \\?(\S+) .*[0-9]+'[01]*x} $line -> port]} {
-    incr undriven
-    gets $fh next_line
-    if {$undriven <= 40} { puts "elab: undriven: [string trim $next_line]" }
+  if {[regexp {^\s*cell \$buf } $line]} {
+    set in_buf 1
+    set buf_all_x 0
+  } elseif {$in_buf && [regexp {^\s*connect \\A [0-9]+'x+$} $line]} {
+    set buf_all_x 1
+  } elseif {$in_buf && [regexp {^\s*connect \\Y (\\\S+)} $line -> net]} {
+    if {$buf_all_x} {
+      incr undriven
+      if {$undriven <= 40} { puts "elab: undriven: $net" }
+    }
+  } elseif {[regexp {^\s*end$} $line]} {
+    set in_buf 0
   }
 }
 close $fh
 if {$undriven > 0} {
-  error "elab: $undriven undriven connections"
+  error "elab: $undriven undriven nets"
 }
-yosys flatten
-yosys opt_clean
 
 # Latches
 yosys select -set latches t:\$dlatch t:\$adlatch t:\$dlatchsr

@@ -1,0 +1,261 @@
+// ============================================================================
+// ids_dbf_chk.sv : ids_dbf protocol, order and pipeline hazard checks
+// ============================================================================
+
+module ids_dbf_chk
+  import ids_pkg::*;
+#(
+    parameter bit SMALL = 1'b0
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic      [     MB_X_W:0]      width_mbs,
+    input logic      [     MB_Y_W:0]      height_mbs,
+    input logic                           info_valid,
+    input logic                           info_ready,
+    input dbf_info_t                      info_info,
+    input logic                           recon_valid,
+    input logic                           recon_ready,
+    input logic      [MB_ADDR_W-1:0]      recon_mb_addr,
+    input logic      [    BLK_W-1:0]      recon_blk,
+    input blk_pix_t                       recon_pix,
+    input logic                           pix_valid,
+    input logic                           pix_ready,
+    input logic                           pix_plane,
+    input logic      [   MB_X_W-1:0]      pix_mb_x,
+    input logic      [         11:0]      pix_y,
+    input logic      [         15:0][7:0] pix_data,
+    input logic                           pix_last,
+    input logic                           start_mb,
+    input dbf_info_t                      rx_info,
+    input logic                           wr_slot,
+    input logic                           rd_slot,
+    input logic                           first_mb,
+    input logic                           stream_wr,
+    input logic      [          4:0]      stream_wr_blk,
+    input logic                           ds_valid,
+    input logic      [          5:0]      ds_n,
+    input logic      [          1:0]      ds_p_src,
+    input logic      [          4:0]      ds_p_idx,
+    input logic      [          4:0]      ds_q_idx,
+    input logic                           rs_valid,
+    input logic      [          5:0]      rs_n,
+    input logic      [          1:0]      rs_p_src,
+    input logic      [          4:0]      rs_p_idx,
+    input logic      [          4:0]      rs_q_idx,
+    input logic                           f1_valid,
+    input logic      [          5:0]      f1_n,
+    input logic      [          1:0]      f1_p_src,
+    input logic      [          4:0]      f1_p_idx,
+    input logic      [          4:0]      f1_q_idx
+);
+
+  localparam logic [BLK_W-1:0] LAST_BLK = BLK_W'(23);
+  localparam logic [1:0] SRC_CUR = 2'd0;
+
+  // ==========================================================================
+  // Port protocols
+  // ==========================================================================
+  a_info_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_valid && !info_ready |=> info_valid && $stable(
+      info_info
+  ));
+
+  a_recon_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recon_valid && !recon_ready |=> recon_valid && $stable(
+      recon_mb_addr
+  ) && $stable(
+      recon_blk
+  ) && $stable(
+      recon_pix
+  ));
+
+  a_pix_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pix_valid && !pix_ready |=> pix_valid && $stable(
+      pix_plane
+  ) && $stable(
+      pix_mb_x
+  ) && $stable(
+      pix_y
+  ) && $stable(
+      pix_data
+  ) && $stable(
+      pix_last
+  ));
+
+  a_line_store_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_valid && info_ready |-> 32'(info_info.mb_x) < line_store_mbs(
+      SMALL
+  ));
+
+  // ==========================================================================
+  // Reconstructed blocks in order, one macroblock per slot
+  // ==========================================================================
+  logic [    BLK_W-1:0]                expect_blk;
+  logic [MB_ADDR_W-1:0]                blk_addr;
+  logic [          1:0][MB_ADDR_W-1:0] slot_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_blk <= '0;
+    end else if (recon_valid && recon_ready) begin
+      expect_blk <= (recon_blk == LAST_BLK) ? '0 : recon_blk + 1'b1;
+      if (recon_blk == '0) begin
+        blk_addr           <= recon_mb_addr;
+        slot_addr[wr_slot] <= recon_mb_addr;
+      end
+    end
+  end
+
+  a_recon_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recon_valid && recon_ready |-> recon_blk == expect_blk);
+
+  a_recon_same_mb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recon_valid && recon_ready && recon_blk != '0 |-> recon_mb_addr == blk_addr);
+
+  a_slot_matches_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_mb |-> slot_addr[rd_slot] == rx_info.mb_addr);
+
+  // ==========================================================================
+  // Raster order of the records
+  // ==========================================================================
+  logic [MB_X_W-1:0] prev_x;
+  logic [MB_Y_W-1:0] prev_y;
+
+  always_ff @(posedge clk) begin
+    if (start_mb) begin
+      prev_x <= rx_info.mb_x;
+      prev_y <= rx_info.mb_y;
+    end
+  end
+
+  a_first_mb_origin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_mb && first_mb |-> rx_info.mb_x == '0 && rx_info.mb_y == '0);
+
+  a_raster_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_mb && !first_mb |->
+      ((MB_X_W + 1)'(prev_x) + 1'b1 < width_mbs) ?
+        (rx_info.mb_x == prev_x + 1'b1 && rx_info.mb_y == prev_y) :
+        (rx_info.mb_x == '0 && rx_info.mb_y == prev_y + 1'b1));
+
+  // ==========================================================================
+  // Edge pipeline
+  // ==========================================================================
+  // An op reads its blocks in the read stage. No op still in flight may
+  // write either of them, and the stream must have delivered them.
+  function automatic logic same_blk(input logic [1:0] src_a, input logic [4:0] idx_a,
+                                    input logic [1:0] src_b, input logic [4:0] idx_b);
+    return (src_a == src_b) && (idx_a == idx_b);
+  endfunction
+
+  function automatic logic overlap(input logic [1:0] rd_p_src, input logic [4:0] rd_p_idx,
+                                   input logic [4:0] rd_q_idx, input logic [1:0] wr_p_src,
+                                   input logic [4:0] wr_p_idx, input logic [4:0] wr_q_idx);
+    return same_blk(rd_p_src, rd_p_idx, wr_p_src, wr_p_idx) ||
+        same_blk(rd_p_src, rd_p_idx, SRC_CUR, wr_q_idx) ||
+        same_blk(SRC_CUR, rd_q_idx, wr_p_src, wr_p_idx) || (rd_q_idx == wr_q_idx);
+  endfunction
+
+  a_no_hazard_rs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ds_valid && rs_valid && ds_n != rs_n |->
+      !overlap(
+      ds_p_src, ds_p_idx, ds_q_idx, rs_p_src, rs_p_idx, rs_q_idx
+  ));
+
+  a_no_hazard_f1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ds_valid && f1_valid && ds_n != f1_n |->
+      !overlap(
+      ds_p_src, ds_p_idx, ds_q_idx, f1_p_src, f1_p_idx, f1_q_idx
+  ));
+
+  a_stream_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_wr && f1_valid |-> stream_wr_blk != f1_q_idx
+      && !same_blk(
+      SRC_CUR, stream_wr_blk, f1_p_src, f1_p_idx
+  ));
+
+  logic [23:0] loaded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_mb) loaded <= '0;
+    else if (stream_wr) loaded[stream_wr_blk] <= 1'b1;
+  end
+
+  a_blocks_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ds_valid |-> loaded[ds_q_idx] && (ds_p_src != SRC_CUR || loaded[ds_p_idx]));
+
+  // ==========================================================================
+  // Segments of a picture
+  // ==========================================================================
+  logic [23:0] seg_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) seg_count <= '0;
+    else if (pix_valid && pix_ready) seg_count <= pix_last ? '0 : seg_count + 1'b1;
+  end
+
+  a_picture_segments :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pix_valid && pix_ready && pix_last |->
+      32'(seg_count) + 1 == 24 * 32'(width_mbs) * 32'(height_mbs));
+
+endmodule
+
+bind ids_dbf ids_dbf_chk #(
+    .SMALL(SMALL)
+) u_dbf_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .width_mbs    (pic.params.width_mbs),
+    .height_mbs   (pic.params.height_mbs),
+    .info_valid   (info.valid),
+    .info_ready   (info.ready),
+    .info_info    (info.info),
+    .recon_valid  (recon.valid),
+    .recon_ready  (recon.ready),
+    .recon_mb_addr(recon.mb_addr),
+    .recon_blk    (recon.blk),
+    .recon_pix    (recon.pix),
+    .pix_valid    (pix.valid),
+    .pix_ready    (pix.ready),
+    .pix_plane    (pix.plane),
+    .pix_mb_x     (pix.mb_x),
+    .pix_y        (pix.y),
+    .pix_data     (pix.data),
+    .pix_last     (pix.last),
+    .start_mb     (start_mb),
+    .rx_info      (rx_info),
+    .wr_slot      (wr_slot),
+    .rd_slot      (rd_slot),
+    .first_mb     (first_mb),
+    .stream_wr    (stream_wr),
+    .stream_wr_blk(stream_wr_blk),
+    .ds_valid     (ds_valid),
+    .ds_n         (ds_n),
+    .ds_p_src     (ds_p_src),
+    .ds_p_idx     (ds_p_idx),
+    .ds_q_idx     (ds_q_idx),
+    .rs_valid     (rs_valid),
+    .rs_n         (rs_n),
+    .rs_p_src     (rs_p_src),
+    .rs_p_idx     (rs_p_idx),
+    .rs_q_idx     (rs_q_idx),
+    .f1_valid     (f1_valid),
+    .f1_n         (f1_n),
+    .f1_p_src     (f1_p_src),
+    .f1_p_idx     (f1_p_idx),
+    .f1_q_idx     (f1_q_idx)
+);

@@ -1,0 +1,25 @@
+# ============================================================================
+# unit.mk : ids_dbf unit test, large and small builds
+# ============================================================================
+
+DBF_TB_DIR  := dv/tests/unit/dbf
+DBF_SOURCES := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_dbfinfo_if.sv \
+               rtl/if/ids_recon_if.sv rtl/if/ids_pix_if.sv \
+               rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+               $(shell cat rtl/dbf/dbf.f) dv/checkers/ids_dbf_chk.sv \
+               $(DBF_TB_DIR)/tb_dbf.sv
+
+.PHONY: test-dbf test-dbf-large test-dbf-small
+
+test-dbf: test-dbf-large test-dbf-small
+
+test-dbf-large test-dbf-small: test-dbf-%: $(BUILD)/unit/dbf_%/Vtb_dbf
+	$(BUILD)/unit/dbf_$*/Vtb_dbf $(if $(filter small,$*),+small)
+
+$(BUILD)/unit/dbf_%/Vtb_dbf: $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --cc --exe --build --assert -j $(JOBS) -Wno-fatal \
+	  -CFLAGS -O1 --top-module tb_dbf -GSMALL=$(if $(filter small,$*),1,0) \
+	  --Mdir $(dir $@) -o Vtb_dbf $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
+
+TEST_TARGETS += test-dbf

@@ -1,0 +1,4 @@
+rtl/dbf/ids_dbf_bs.sv
+rtl/dbf/ids_dbf_thresh.sv
+rtl/dbf/ids_dbf_line.sv
+rtl/dbf/ids_dbf.sv

@@ -1,0 +1,42 @@
+// ============================================================================
+// ids_bsr_bind.sv : binds the bitstream reader checker
+// ============================================================================
+
+bind ids_bsr ids_bsr_chk u_bsr_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pic_start          (pic.start),
+    .fe_done            (pic.fe_done),
+    .rd_req_valid       (rd.req_valid),
+    .rd_req_ready       (rd.req_ready),
+    .rd_req_addr        (rd.req_addr),
+    .rd_req_len         (rd.req_len),
+    .rd_req_tag         (rd.req_tag),
+    .rd_rsp_valid       (rd.rsp_valid),
+    .rd_rsp_last        (rd.rsp_last),
+    .rd_rsp_tag         (rd.rsp_tag),
+    .bits_start         (bits.start),
+    .bits_valid         (bits.valid),
+    .bits_window        (bits.window),
+    .bits_avail         (bits.avail),
+    .bits_advance       (bits.advance),
+    .bits_advance_len   (bits.advance_len),
+    .bits_done          (bits.done),
+    .bits_pic_end       (bits.pic_end),
+    .tab_valid          (slice.tab_valid),
+    .tab_bank           (slice.tab_bank),
+    .hdr_valid          (slice.hdr_valid),
+    .hdr_bank           (slice.hdr.bank),
+    .mbp_release        (slice.mbp_release),
+    .mbp_release_bank   (slice.mbp_release_bank),
+    .mci_release        (slice.mci_release),
+    .mci_release_bank   (slice.mci_release_bank),
+    .hdr_rd_req         (u_hdr.rd_req),
+    .pwt_rd_req         (u_pwt.rd_req),
+    .buffer_write       (u_dma.ram_wr),
+    .buffer_write_filled(u_dma.filled_q[u_dma.ram_wr_addr]),
+    .buffer_used        (u_dma.used),
+    .window_fill        (u_window.fill_q),
+    .byte_take          (u_nal.in_ready),
+    .byte_valid         (u_nal.in_valid)
+);

@@ -23,8 +23,7 @@ package ids_pkg;
   localparam int unsigned PITCH_W = 16;  // bytes
   localparam int unsigned NUM_SLOTS = 17;  // 16 references and the current picture
   localparam int unsigned SLOT_W = 5;
-  localparam int unsigned MAX_REF_IDX = 32;  // field lists of MBAFF field macroblocks
-  localparam int unsigned REF_IDX_W = 5;
+  localparam int unsigned REF_IDX_W = 5;  // field lists of MBAFF field macroblocks hold 32
   localparam int unsigned POC_W = 32;
   localparam int unsigned MV_W = 16;  // quarter-sample units
   localparam int unsigned LEVEL_W = 16;  // coefficient levels, saturated
@@ -49,9 +48,12 @@ package ids_pkg;
     return is_small ? 128 : 256;
   endfunction
 
+  // Both builds take 256 MB rows. The argument keeps the call form uniform.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned max_height_mbs(input bit is_small);
     return 256;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int unsigned cache_bytes(input bit is_small);
     return is_small ? 8192 : 32768;
@@ -349,6 +351,8 @@ package ids_pkg;
   // q, chunk 4q+k holding 8x8 scan positions 4i+k (the CAVLC interleave).
   // I_PCM: chunks 0..15 hold luma rows, 19..22 Cb rows and 23..26 Cr rows,
   // two chroma rows per chunk.
+  // Layout constants, each used by the units that address that chunk
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned CHUNK_LUMA0 = 0;
   localparam int unsigned CHUNK_LUMA_DC = 16;
   localparam int unsigned CHUNK_CB_DC = 17;

@@ -2,6 +2,9 @@
 // ids_recon_if.sv : unfiltered 4x4 blocks from ids_ipr to ids_dbf
 // ============================================================================
 
+// The macroblock address and block number are read by the joining-point
+// checkers, which the lint run does not include.
+/* verilator lint_off UNUSEDSIGNAL */
 interface ids_recon_if;
   import ids_pkg::*;
 
@@ -15,3 +18,4 @@ interface ids_recon_if;
 
   modport dst(input valid, output ready, input mb_addr, input blk, input pix);
 endinterface
+/* verilator lint_on UNUSEDSIGNAL */

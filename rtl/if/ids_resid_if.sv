@@ -2,6 +2,9 @@
 // ids_resid_if.sv : residual 4x4 blocks from ids_itq to ids_ipr
 // ============================================================================
 
+// The macroblock address and block number are read by the joining-point
+// checkers, which the lint run does not include.
+/* verilator lint_off UNUSEDSIGNAL */
 interface ids_resid_if;
   import ids_pkg::*;
 
@@ -33,3 +36,4 @@ interface ids_resid_if;
       input res
   );
 endinterface
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,775 @@
+==========================================
+Idstein-AVCD Interface Specification
+==========================================
+
+1. Design
+=========
+
+Idstein-AVCD is seen by the host as an APB4 register file, one AXI4 manager and a
+level interrupt. The host writes picture descriptors into a ring of four entries
+in memory and advances the queue tail over APB. For each descriptor the block
+reads the descriptor, the parameter block and the DPB table it points to, checks
+them, decodes the picture from its Annex B byte stream, writes the frame in NV12
+and the co-located motion records, writes a status record and raises its
+interrupt.
+
+Pictures are decoded one at a time, in queue order. The block may read the next
+descriptor, its parameter block and its DPB table while the current picture is
+still being written.
+
+All multi-byte fields in memory are little-endian. Reserved fields must be written
+as zero by the host and are written as zero by the block. Reserved register bits
+read as zero and ignore writes.
+
+2. Ports
+========
+
+The top level ``ids_top`` has one parameter. ``SMALL = 0`` selects the large build
+and ``SMALL = 1`` the small build.
+
+The ports are listed below. Every port is synchronous to ``clk``.
+
+=================  =========  =====  ==============================================
+Port               Direction  Width  Function
+=================  =========  =====  ==============================================
+clk                in         1      clock, 333 MHz
+rst_n              in         1      hardware reset, synchronous, active low
+psel               in         1      APB select
+penable            in         1      APB enable
+pwrite             in         1      APB write
+paddr              in         12     APB byte address
+pwdata             in         32     APB write data
+pstrb              in         4      APB write byte strobes
+pprot              in         3      APB protection, ignored
+prdata             out        32     APB read data
+pready             out        1      APB ready
+pslverr            out        1      APB error
+m_axi_awid         out        6      write address ID
+m_axi_awaddr       out        40     write address
+m_axi_awlen        out        8      write burst length minus one
+m_axi_awsize       out        3      always 4 (16 bytes)
+m_axi_awburst      out        2      always 1 (INCR)
+m_axi_awlock       out        1      always 0
+m_axi_awcache      out        4      always 0011
+m_axi_awprot       out        3      always 000
+m_axi_awqos        out        4      always 0
+m_axi_awvalid      out        1      write address valid
+m_axi_awready      in         1      write address ready
+m_axi_wdata        out        128    write data
+m_axi_wstrb        out        16     write byte strobes
+m_axi_wlast        out        1      last write beat
+m_axi_wvalid       out        1      write data valid
+m_axi_wready       in         1      write data ready
+m_axi_bid          in         6      write response ID
+m_axi_bresp        in         2      write response
+m_axi_bvalid       in         1      write response valid
+m_axi_bready       out        1      write response ready
+m_axi_arid         out        6      read address ID
+m_axi_araddr       out        40     read address
+m_axi_arlen        out        8      read burst length minus one
+m_axi_arsize       out        3      always 4 (16 bytes)
+m_axi_arburst      out        2      always 1 (INCR)
+m_axi_arlock       out        1      always 0
+m_axi_arcache      out        4      always 0011
+m_axi_arprot       out        3      always 000
+m_axi_arqos        out        4      always 0
+m_axi_arvalid      out        1      read address valid
+m_axi_arready      in         1      read address ready
+m_axi_rid          in         6      read data ID
+m_axi_rdata        in         128    read data
+m_axi_rresp        in         2      read response
+m_axi_rlast        in         1      last read beat
+m_axi_rvalid       in         1      read data valid
+m_axi_rready       out        1      read data ready
+irq                out        1      interrupt, level, active high
+=================  =========  =====  ==============================================
+
+3. Clock and reset
+==================
+
+3.1 Hardware reset
+------------------
+
+``rst_n`` is sampled on the rising edge of ``clk``. It resets the whole block and
+is the AXI interface reset (ARESETn), so the fabric must be reset with it.
+Outstanding AXI transactions are abandoned. From the first rising edge with
+``rst_n`` low until reset ends no port accepts a transfer. PREADY, RREADY and
+BREADY are low, no VALID is driven and ``irq`` is low.
+
+After the hardware reset every register holds its reset value, the queue is empty
+(QUEUE_HEAD and QUEUE_TAIL are zero) and decoding is disabled. An APB transfer
+whose setup phase falls in the first cycle after ``rst_n`` rises is accepted
+normally, with the timing of section 4.1. RREADY and BREADY follow ``rst_n``, so
+they are high from the first cycle after reset.
+
+3.2 Soft reset
+--------------
+
+A write of 1 to CTRL.SOFT_RESET stops the block in the middle of a picture without
+resetting the fabric. The sequence is listed below.
+
+1. STATUS.SOFT_RESET is set in the cycle after the write. The block issues no
+   new AR or AW from then on.
+2. Every W burst whose AW was issued is completed, and every outstanding R and B
+   response is accepted and discarded.
+3. When nothing is outstanding, the decoding units are held in reset for four
+   cycles. The queue is emptied (QUEUE_HEAD and QUEUE_TAIL become zero),
+   STATUS.DESC_ERROR and DESC_ERROR are cleared.
+4. STATUS.SOFT_RESET is cleared and IRQ_STATUS.SOFT_RESET_DONE is set in the
+   same cycle.
+
+CTRL.ENABLE, QUEUE_BASE_LO, QUEUE_BASE_HI, IRQ_ENABLE, IRQ_STATUS and every
+counter keep their values. The APB port is never in reset during a soft reset.
+
+A picture counts as done only when its status record write received its B
+response in or before the cycle of the CTRL write. Every later picture is
+abandoned. It gets no PIC_DONE interrupt and the head does not pass it. Its frame
+buffer, motion buffer and status record may have been written in part or in full,
+because accepted bursts are completed. The host rewrites the descriptors it still
+wants decoded, starting at ring entry 0.
+
+4. Registers
+============
+
+4.1 APB access
+--------------
+
+The registers are 32 bits wide on word addresses. PADDR[1:0] is ignored. The
+completer inserts no wait state. PREADY is high in the access phase of every
+transfer whose setup phase was seen out of reset, and PRDATA is sampled in the
+setup phase. If an access phase is already in progress when ``rst_n`` rises,
+PREADY rises in the second cycle after reset.
+
+A write changes only the bytes whose PSTRB bit is set. A write with PSTRB equal to
+zero changes nothing and gets no error. Writes to read-only registers are ignored
+without error. An access to an address outside the map returns zero and sets
+PSLVERR. The other PSLVERR cases are given with their registers.
+
+4.2 Register map
+----------------
+
+The register map is listed below. Offsets are byte addresses on the APB port.
+
+======  =============  ======  ===========  =========================================
+Offset  Name           Access  Reset        Function
+======  =============  ======  ===========  =========================================
+0x000   ID             RO      0x49445301   block identification
+0x004   BUILD          RO      build        build parameters
+0x008   CTRL           RW      0x00000000   enable and soft reset request
+0x00C   STATUS         RO      0x00000008   state of the block and the queue
+0x010   QUEUE_BASE_LO  RW      0x00000000   ring base, bits 31 to 6
+0x014   QUEUE_BASE_HI  RW      0x00000000   ring base, bits 39 to 32
+0x018   QUEUE_TAIL     RW      0x00000000   queue tail count, modulo 8
+0x01C   QUEUE_HEAD     RO      0x00000000   queue head count, modulo 8
+0x020   IRQ_STATUS     W1C     0x00000000   interrupt causes
+0x024   IRQ_ENABLE     RW      0x00000000   interrupt enables
+0x028   DESC_ERROR     RO, WC  0x00000000   failed descriptor fetch
+0x030   BUSY_CYCLES    RO, WC  0x00000000   cycles with STATUS.BUSY set
+0x034   MB_COUNT       RO, WC  0x00000000   macroblocks of decoded pictures
+0x038   PIC_COUNT      RO, WC  0x00000000   status records written
+0x040   ERR_COUNTc     RO, WC  0x00000000   events of error class c, at 0x040 + 4c
+======  =============  ======  ===========  =========================================
+
+The ten error counters ERR_COUNT0 to ERR_COUNT9 occupy 0x040 to 0x064. WC marks a
+register that any write with a non-zero PSTRB clears, whatever the data.
+
+4.3 ID and BUILD
+----------------
+
+ID reads 0x49445301. The fields of BUILD are listed below.
+
+======  ==============  ======  ===========================================
+Bits    Field           Large   Small
+======  ==============  ======  ===========================================
+0       SMALL           0       1
+12:4    MAX_WIDTH_MBS   256     128
+21:16   CACHE_KB        32      8
+23:22   BINS            2       1 (CABAC bins per cycle)
+29:24   MAX_READS       32      8 (outstanding AXI reads)
+======  ==============  ======  ===========================================
+
+Both builds accept pictures of up to 256 macroblock rows (4,096 lines).
+
+4.4 CTRL
+--------
+
+The fields of CTRL are listed below.
+
+====  ==========  =========================================================
+Bits  Field       Function
+====  ==========  =========================================================
+0     ENABLE      1 lets the block fetch descriptors from the queue
+1     SOFT_RESET  write 1 to request a soft reset (section 3.2), reads 0
+====  ==========  =========================================================
+
+Clearing ENABLE stops the block before its next descriptor fetch. A picture
+already fetched is completed. A write of 1 to SOFT_RESET while STATUS.SOFT_RESET
+is set is ignored. A write that sets SOFT_RESET also writes ENABLE from bit 0.
+
+4.5 STATUS
+----------
+
+The fields of STATUS are listed below.
+
+=====  ===========  ==================================================================
+Bits   Field        Function
+=====  ===========  ==================================================================
+0      BUSY         a descriptor is being fetched or a picture is in flight
+1      SOFT_RESET   soft reset in progress
+2      QUEUE_FULL   four entries queued
+3      QUEUE_EMPTY  no entry queued
+4      DESC_ERROR   the queue is halted after a failed descriptor fetch
+10:8   COUNT        entries queued, (QUEUE_TAIL - QUEUE_HEAD) modulo 8
+=====  ===========  ==================================================================
+
+An entry is queued from the QUEUE_TAIL write that adds it until the head passes
+it. STATUS.BUSY stays set from the descriptor fetch until the picture's interrupt
+bit is set.
+
+4.6 Queue registers
+-------------------
+
+QUEUE_BASE_LO bits 31 to 6 hold ring base bits 31 to 6. Bits 5 to 0 read as zero.
+QUEUE_BASE_HI bits 7 to 0 hold ring base bits 39 to 32. The ring is four
+64-byte descriptors, entry i at ring base + 64 x i. A write to either base register
+while the queue is not empty, STATUS.BUSY is set or STATUS.SOFT_RESET is set is
+ignored and sets PSLVERR.
+
+QUEUE_TAIL bits 2 to 0 and QUEUE_HEAD bits 2 to 0 count descriptors modulo 8. The
+descriptor with count n lives in ring entry n modulo 4. The host writes a
+descriptor into entry QUEUE_TAIL modulo 4 and then writes QUEUE_TAIL + 1, modulo 8.
+It may add up to four entries with one write.
+
+A QUEUE_TAIL write is refused when the new occupancy, (new tail - QUEUE_HEAD)
+modulo 8, is above four or below the current occupancy, or when STATUS.SOFT_RESET
+is set. A refused write leaves QUEUE_TAIL unchanged and sets PSLVERR. Nothing else
+changes. No interrupt is raised, no counter moves and a fetch in progress goes on.
+The check is made in the setup phase of the write. The head only advances, so a
+head advance before the access phase cannot turn an accepted write into an
+overfill.
+
+QUEUE_HEAD advances by one in the cycle in which the picture's status record write
+receives its B response, the same cycle that sets IRQ_STATUS.PIC_DONE. From the
+QUEUE_TAIL write until the head passes it, a ring entry, its parameter block and
+its DPB table belong to the block and must not be changed by the host.
+
+4.7 IRQ_STATUS and IRQ_ENABLE
+-----------------------------
+
+The interrupt causes are listed below. IRQ_ENABLE has the same layout.
+
+====  ===============  ===================================================================
+Bit   Field            Set when
+====  ===============  ===================================================================
+0     PIC_DONE         a status record write received its B response
+1     PIC_ERROR        as PIC_DONE, and the record is rejected or has an error flag set
+2     DESC_ERROR       a descriptor fetch failed (section 4.8)
+3     SOFT_RESET_DONE  a soft reset finished
+====  ===============  ===================================================================
+
+A write of 1 to an IRQ_STATUS bit clears it. When an event sets a bit in the
+same cycle as a write clears it, the bit stays set. The output ``irq`` is the
+registered OR of IRQ_STATUS AND IRQ_ENABLE, so it follows a change of either
+register by one cycle.
+
+4.8 DESC_ERROR
+--------------
+
+A descriptor fetch fails when the descriptor read returns an error response or
+the descriptor's status address is not 256-byte aligned, because the block then
+has nowhere to write a status record. The block records the failure in
+DESC_ERROR, sets IRQ_STATUS.DESC_ERROR and STATUS.DESC_ERROR and halts the queue.
+The head does not advance. The fields are listed below.
+
+=====  ============  ===========================================================
+Bits   Field         Function
+=====  ============  ===========================================================
+2:0    HEAD          queue count of the failed entry, ring entry HEAD modulo 4
+8      READ_ERROR    the descriptor read returned SLVERR or DECERR
+9      STATUS_ALIGN  the status address is not 256-byte aligned
+31     VALID         a failure is recorded
+=====  ============  ===========================================================
+
+Any write to DESC_ERROR with a non-zero PSTRB clears it and STATUS.DESC_ERROR,
+and the block fetches the entry at the head again. A soft reset also clears it
+and empties the queue.
+
+4.9 Counters
+------------
+
+Every counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by any write
+with a non-zero PSTRB. When a clear and an event fall in the same cycle, the
+counter holds the count of that cycle's events afterwards. The counters are listed
+below.
+
+===========  ===========================================================================
+Counter      Counts
+===========  ===========================================================================
+BUSY_CYCLES  cycles with STATUS.BUSY set
+MB_COUNT     macroblocks of every picture decoded and not rejected, added at its status write
+PIC_COUNT    status records written, rejected pictures included
+ERR_COUNTc   error events of class c (section 10.1), one per report of each unit
+===========  ===========================================================================
+
+5. Picture processing
+=====================
+
+5.1 Normal operation
+--------------------
+
+While CTRL.ENABLE is set, the queue holds an entry and STATUS.DESC_ERROR is clear,
+the block reads the descriptor at the head (one 64-byte burst), then the parameter
+block and the DPB table it points to. It checks them (section 5.2), hands the
+picture to the decoding units and decodes every NAL unit of the byte stream. When
+every frame pixel write and every co-located motion write of the picture has
+received its B response, the block writes the status record. When the status
+record write has received its B response, QUEUE_HEAD advances, IRQ_STATUS.PIC_DONE
+is set (and PIC_ERROR when the record shows a rejection or an error) and the
+counters are updated, all in one cycle.
+
+5.2 Set-up checks
+-----------------
+
+The block checks everything it fetched before the first write of a picture. The
+checks are listed below with the bit that each sets in the status record's
+REJECT_REASON.
+
+===  ============  ============================================================================
+Bit  Name          Picture rejected when
+===  ============  ============================================================================
+0    PARAM_READ    the parameter block read returned SLVERR or DECERR
+1    DPB_READ      the DPB table read returned SLVERR or DECERR
+2    WIDTH         WIDTH_MBS is zero or above BUILD.MAX_WIDTH_MBS
+3    HEIGHT        HEIGHT_MBS is zero, above 256, or odd while FRAME_MBS_ONLY is zero
+4    PITCH         PITCH is below 16 x WIDTH_MBS or not a multiple of 64
+5    ALIGN         a base address breaks its alignment rule (below)
+6    SLOT          CUR_SLOT is 17 or above
+7    CUR_REF       the current slot is VALID and has REF_TOP or REF_BOTTOM set
+===  ============  ============================================================================
+
+The alignment rules are these. PARAM_ADDR and DPB_ADDR are 64-byte aligned. In the
+current slot and in every slot with VALID set, LUMA_BASE and CHROMA_BASE are
+64-byte aligned and MOTION_BASE is 256-byte aligned. In the small build SPILL_BASE
+is 4 KB aligned.
+
+When SLOT or the ALIGN rule on PARAM_ADDR or DPB_ADDR fails, the parameter block
+and DPB table are not read. When a read returns an error, the checks of the data
+it returned are skipped. REJECT_REASON holds every check that failed among those
+evaluated.
+
+5.3 Rejection
+-------------
+
+A rejected picture makes no frame pixel write and no co-located motion write, and
+its byte stream is not read. Its status record has DONE, REJECTED and ERROR set,
+the ERR_REJECT flag (and ERR_AXI after a read error), REJECT_REASON, TAG and
+CYCLES. Its other fields are zero. It raises PIC_DONE and PIC_ERROR like any other
+picture and counts in PIC_COUNT and ERR_COUNT6, not in MB_COUNT.
+
+When the descriptor read itself fails, no status record can be written. The
+failure is reported in DESC_ERROR (section 4.8).
+
+6. Memory structures
+====================
+
+6.1 Descriptor
+--------------
+
+A descriptor is 64 bytes. Its fields are listed below.
+
+======  ====  =====================  ===============================================
+Offset  Size  Field                  Meaning
+======  ====  =====================  ===============================================
+0x00    8     STREAM_ADDR            byte stream address, bits 39 to 0, any alignment
+0x08    4     STREAM_LEN             byte stream length in bytes
+0x0C    4     CUR_SLOT               bits 4 to 0, DPB slot of the current picture
+0x10    8     PARAM_ADDR             parameter block address, bits 39 to 0
+0x18    8     DPB_ADDR               DPB table address, bits 39 to 0
+0x20    8     STATUS_ADDR            status record address, 256-byte aligned
+0x28    4     PREV_POC_MSB           prevPicOrderCntMsb, signed
+0x2C    4     PREV_POC_LSB           prevPicOrderCntLsb
+0x30    4     PREV_FRAME_NUM_OFFSET  prevFrameNumOffset
+0x34    4     PREV_FRAME_NUM         bits 15 to 0, frame_num of the previous picture
+0x38    4     TAG                    copied into the status record
+0x3C    4     reserved
+======  ====  =====================  ===============================================
+
+The byte stream holds every NAL unit of one picture in Annex B form. The POC state
+fields are the values that ITU-T H.264, clause 8.2.1 defines for the picture
+preceding the current one, after any memory_management_control_operation equal
+to 5 has been applied. Address bits 63 to 40 are ignored.
+
+6.2 Parameter block
+-------------------
+
+The parameter block is 1,536 bytes at PARAM_ADDR. The block reads bytes 0x000 to
+0x11F during set-up, and the POC cycle table at 0x200 while decoding a picture
+with POC type 1. The sequence and picture fields are listed below.
+
+======  =====  ===============================  ===================================
+Offset  Bits   Field                            Meaning
+======  =====  ===============================  ===================================
+0x00    8:0    WIDTH_MBS                        PicWidthInMbs
+0x00    24:16  HEIGHT_MBS                       FrameHeightInMbs
+0x04    15:0   PITCH                            line pitch of both planes, bytes
+0x08    0      FRAME_MBS_ONLY                   frame_mbs_only_flag
+0x08    1      MBAFF                            mb_adaptive_frame_field_flag
+0x08    2      DIRECT_8X8_INFERENCE             direct_8x8_inference_flag
+0x08    7:4    LOG2_MAX_FRAME_NUM_MINUS4        log2_max_frame_num_minus4
+0x08    9:8    POC_TYPE                         pic_order_cnt_type
+0x08    15:12  LOG2_MAX_POC_LSB_MINUS4          log2_max_pic_order_cnt_lsb_minus4
+0x08    16     DELTA_POC_ALWAYS_ZERO            delta_pic_order_always_zero_flag
+0x08    28:24  MAX_NUM_REF_FRAMES               max_num_ref_frames
+0x0C    7:0    NUM_REF_FRAMES_IN_POC_CYCLE      num_ref_frames_in_pic_order_cnt_cycle
+0x10    31:0   OFFSET_FOR_NON_REF_PIC           offset_for_non_ref_pic, signed
+0x14    31:0   OFFSET_FOR_TOP_TO_BOTTOM_FIELD   offset_for_top_to_bottom_field, signed
+0x18    31:0   EXPECTED_DELTA_PER_POC_CYCLE     ExpectedDeltaPerPicOrderCntCycle, signed
+0x1C    0      ENTROPY_CODING_MODE              entropy_coding_mode_flag
+0x1C    1      BOTTOM_FIELD_POC_PRESENT         bottom_field_pic_order_in_frame_present_flag
+0x1C    2      WEIGHTED_PRED                    weighted_pred_flag
+0x1C    4:3    WEIGHTED_BIPRED_IDC              weighted_bipred_idc
+0x1C    5      DEBLOCKING_CONTROL_PRESENT       deblocking_filter_control_present_flag
+0x1C    6      CONSTRAINED_INTRA_PRED           constrained_intra_pred_flag
+0x1C    7      REDUNDANT_PIC_CNT_PRESENT        redundant_pic_cnt_present_flag
+0x1C    8      TRANSFORM_8X8_MODE               transform_8x8_mode_flag
+0x1C    20:16  NUM_REF_IDX_L0_DEFAULT_MINUS1    num_ref_idx_l0_default_active_minus1
+0x1C    28:24  NUM_REF_IDX_L1_DEFAULT_MINUS1    num_ref_idx_l1_default_active_minus1
+0x20    6:0    PIC_INIT_QP_MINUS26              pic_init_qp_minus26, signed
+0x20    12:8   CHROMA_QP_INDEX_OFFSET           chroma_qp_index_offset, signed
+0x20    20:16  SECOND_CHROMA_QP_INDEX_OFFSET    second_chroma_qp_index_offset, signed
+0x28    39:0   SPILL_BASE                       spill region, small build, 8 bytes
+======  =====  ===============================  ===================================
+
+Offsets 0x24, 0x30 to 0x3F and every bit not listed are reserved. The large build
+ignores SPILL_BASE. In the small build the spill region is 2,048 bytes per
+macroblock column of the picture (256 KB at 128 columns) and belongs to the block
+while a picture of this parameter block is in flight.
+
+The scaling matrices follow at 0x40. They are the weight-scale matrices after the
+fall-back rules of ITU-T H.264, clause 7.4.2.1.1 (Flat_4x4_16 and Flat_8x8_16 when
+no matrix is sent), one byte per entry in raster order. Byte 4y + x of a 4x4
+matrix, or 8y + x of an 8x8 matrix, holds the weight of the coefficient with
+horizontal frequency x and vertical frequency y. The host maps each list from its
+coded order to raster order with the frame zig-zag scan, for field macroblocks as
+well. The matrices are listed below.
+
+======  =====  ==============================
+Offset  Bytes  Matrix
+======  =====  ==============================
+0x040   16     4x4 Intra Y
+0x050   16     4x4 Intra Cb
+0x060   16     4x4 Intra Cr
+0x070   16     4x4 Inter Y
+0x080   16     4x4 Inter Cb
+0x090   16     4x4 Inter Cr
+0x0A0   64     8x8 Intra Y
+0x0E0   64     8x8 Inter Y
+======  =====  ==============================
+
+The POC cycle table at 0x200 holds 256 signed 32-bit entries. Entry i is the sum
+of offset_for_ref_frame[0] to offset_for_ref_frame[i], modulo 2 to the power 32,
+for i below NUM_REF_FRAMES_IN_POC_CYCLE. The other entries are not read.
+
+6.3 DPB table
+-------------
+
+The DPB table is 17 slots of 64 bytes at DPB_ADDR, slot s at DPB_ADDR + 64 x s.
+A picture keeps its slot for its whole life in the DPB. The current picture's
+buffers are given in slot CUR_SLOT. The fields of a slot are listed below.
+
+======  =====  ===========  =================================================
+Offset  Bits   Field        Meaning
+======  =====  ===========  =================================================
+0x00    0      VALID        the slot holds a picture
+0x00    1      LONG_TERM    long-term reference
+0x00    2      REF_TOP      top field used for reference
+0x00    3      REF_BOTTOM   bottom field used for reference
+0x04    15:0   FRAME_NUM    FrameNum, or LongTermFrameIdx when LONG_TERM is set
+0x08    31:0   POC_TOP      TopFieldOrderCnt, signed
+0x0C    31:0   POC_BOTTOM   BottomFieldOrderCnt, signed
+0x10    39:0   LUMA_BASE    luma plane base, 8 bytes
+0x18    39:0   CHROMA_BASE  chroma plane base, 8 bytes
+0x20    39:0   MOTION_BASE  co-located motion buffer base, 8 bytes
+0x28    all    reserved     24 bytes
+======  =====  ===========  =================================================
+
+A slot is a reference when VALID is set and REF_TOP or REF_BOTTOM is set. The
+current slot must not be a reference. Its VALID bit may be either value.
+
+6.4 Status record
+-----------------
+
+The status record is 256 bytes at STATUS_ADDR, written as one 16-beat burst. Its
+fields are listed below.
+
+======  =====  =============  ==========================================================
+Offset  Bits   Field          Meaning
+======  =====  =============  ==========================================================
+0x00    0      DONE           always 1
+0x00    1      REJECTED       the picture was rejected (section 5.3)
+0x00    2      ERROR          ERR_FLAGS is not zero
+0x04    9:0    ERR_FLAGS      error classes seen during the picture, bit c for class c
+0x08    7:0    REJECT_REASON  failed set-up checks (section 5.2)
+0x0C    31:0   TAG            TAG of the descriptor
+0x10    31:0   POC_TOP        TopFieldOrderCnt of the picture, signed
+0x14    31:0   POC_BOTTOM     BottomFieldOrderCnt of the picture, signed
+0x18    15:0   FRAME_NUM      frame_num
+0x18    17:16  NAL_REF_IDC    nal_ref_idc
+0x18    18     IDR            IdrPicFlag
+0x1C    0      NO_OUTPUT      no_output_of_prior_pics_flag
+0x1C    1      LONG_TERM_REF  long_term_reference_flag
+0x1C    2      ADAPTIVE       adaptive_ref_pic_marking_mode_flag
+0x1C    3      MMCO_OVERFLOW  more than 12 operations were sent
+0x1C    11:8   MMCO_COUNT     operations stored, 0 to 12
+0x20    15:0   SLICE_COUNT    slices decoded
+0x24    16:0   CONCEALED      concealed macroblocks
+0x28    31:0   CYCLES         cycles from start to the status write request, saturating
+0x40    all    MMCO           12 entries of 8 bytes, entry k at 0x40 + 8k
+0xA0    all    reserved       96 bytes
+======  =====  =============  ==========================================================
+
+The fields of MMCO entry k are listed below. Entries from MMCO_COUNT on are zero.
+
+======  =====  ====  ===========================================================
+Offset  Bits   Name  Meaning
+======  =====  ====  ===========================================================
+0       2:0    OP    memory_management_control_operation, 1 to 6
+0       15:8   ARG1  long_term_frame_idx or max_long_term_frame_idx_plus1
+4       31:0   ARG0  difference_of_pic_nums_minus1 or long_term_pic_num
+======  =====  ====  ===========================================================
+
+The picture fields (0x10 to 0x1C) come from the first slice header of the picture.
+
+6.5 Co-located motion buffer
+----------------------------
+
+Every decoded picture writes one 128-byte record per macroblock to the current
+slot's motion buffer, the record of macroblock address a at MOTION_BASE + 128 x a.
+In an MBAFF frame a is the standard's macroblock address (2 x pair + bottom). The
+buffer is 128 x WIDTH_MBS x HEIGHT_MBS bytes. The block reads the records of a
+reference slot's buffer when it decodes B slices.
+
+The record has 16 block entries of 8 bytes, entry b at 8 x b, where b is the 4x4
+luma block index of ITU-T H.264, clause 6.4.3. Every entry is written, whatever
+direct_8x8_inference_flag is. The fields of a block entry are listed below.
+
+======  =====  ========  =============================================================
+Offset  Bits   Field     Meaning
+======  =====  ========  =============================================================
+0       15:0   MV_X      horizontal motion vector, quarter samples, signed
+2       15:0   MV_Y      vertical motion vector, quarter samples, signed
+4       4:0    REF_IDX   refIdxCol, the reference index as the block used it
+5       4:0    SLOT      slot of the picture the block referred to
+5       5      PARITY    bottom field referred to (field macroblocks only)
+5       6      LIST      1 when the motion is taken from list 1
+5       7      PRED      the block has motion (predFlagL0 or predFlagL1 was 1)
+6       0      INTRA     the macroblock is intra (same in every entry)
+6       1      FIELD     the macroblock is a field macroblock (same in every entry)
+7       7:0    reserved
+======  =====  ========  =============================================================
+
+An entry holds the list 0 motion when predFlagL0 is 1 and the list 1 motion
+otherwise (LIST set), as ITU-T H.264, clause 8.4.1.2.1 selects mvCol and refIdxCol.
+For field macroblocks MV_Y is in field units and REF_IDX indexes the field list.
+An intra macroblock has PRED, MV_X, MV_Y, REF_IDX, SLOT, PARITY and LIST at zero.
+
+A concealed macroblock with a concealment reference is written as an inter
+macroblock with PRED 1, LIST 0, REF_IDX 0, zero motion, SLOT the concealment
+reference and PARITY 0. A concealed macroblock without any reference is written as
+intra.
+
+Long-term status is not stored. A reader takes it from the current DPB table by
+SLOT.
+
+6.6 Frame buffers
+-----------------
+
+Frames are NV12. The luma sample (x, y) is at LUMA_BASE + PITCH x y + x. The
+chroma pair of chroma position (x, y) is at CHROMA_BASE + PITCH x y + 2x (Cb) and
+the next byte (Cr). With a height of 16 x HEIGHT_MBS lines, a luma buffer is
+PITCH x height bytes and a chroma buffer PITCH x height / 2 bytes. Every slot's
+buffers use the PITCH and size of the current parameter block.
+
+The block writes every byte of columns 0 to 16 x WIDTH_MBS - 1 of every line of
+the current slot's buffers, each exactly once per picture. Bytes of a line beyond
+the width are never written. Reads of reference pictures stay inside the buffers
+of the slots the DPB table lists.
+
+7. Interrupt
+============
+
+``irq`` is high while (IRQ_STATUS AND IRQ_ENABLE) is not zero. It is a level
+output, registered, and low during the hardware reset.
+
+8. AXI manager
+==============
+
+8.1 Transactions
+----------------
+
+Every transaction is an INCR burst of 16-byte beats (AxSIZE 4) of 1, 2, 4, 8 or
+16 beats whose address is a multiple of its length in bytes, so no burst crosses
+a 4 KB boundary. Reads and writes are never locked or exclusive. The traffic is
+listed below.
+
+=========================  ======  ===============================================
+Traffic                    Beats   Address
+=========================  ======  ===============================================
+descriptor read            4       ring base + 64 x entry
+parameter block read       1..16   PARAM_ADDR to PARAM_ADDR + 0x11F, POC table
+DPB table read             1..16   DPB_ADDR to DPB_ADDR + 0x43F
+byte stream read           1..16   inside STREAM_ADDR to STREAM_ADDR + STREAM_LEN
+status record write        16      STATUS_ADDR
+frame write-back           4       plane base + PITCH x y + 64 x (mb_x / 4)
+co-located motion          1..16   inside the motion buffers
+reference fill             4, 8    inside the luma and chroma buffers of references
+row spill (small build)    1..16   inside the spill region
+=========================  ======  ===============================================
+
+A byte stream read may cover bytes before STREAM_ADDR and after its end inside
+the aligned burst. The frame write-back combines the rows of four horizontally
+adjacent macroblocks into one 64-byte burst. At the right edge of a picture whose
+width is not a multiple of four macroblocks, the beats beyond the width carry a
+WSTRB of zero. Every other write beat has every WSTRB bit set.
+
+8.2 IDs
+-------
+
+The IDs are listed below. Read and write IDs are separate AXI spaces.
+
+===========  ==================================  ===================================
+ID           Reads                               Writes
+===========  ==================================  ===================================
+0x00..0x03   descriptor, parameter, DPB table    status record
+0x04..0x07   byte stream                         not used
+0x08..0x0F   not used                            frame write-back
+0x10..0x17   co-located motion                   co-located motion
+0x18..0x1F   row spill                           row spill
+0x20..0x3F   reference fills, one ID per miss    not used
+===========  ==================================  ===================================
+
+Each read ID and each write ID outside the frame write-back range has at most one
+transaction outstanding. Frame write-back uses its eight IDs in turn, 0x08 first
+after a hardware reset and continuing across a soft reset, and has at most 16
+bursts outstanding. Responses with different IDs may return in any order.
+
+8.3 Outstanding reads
+---------------------
+
+At most BUILD.MAX_READS reads (32 large, 8 small) are outstanding. The read classes
+are set-up and stream reads (IDs 0x00 to 0x07), co-located motion and spill reads
+(0x10 to 0x1F) and reference fills (0x20 to 0x3F). A class with a request pending
+always has one outstanding read available to it, so no class starves another, and
+a class with no request pending holds no slot.
+
+8.4 Ordering rules
+------------------
+
+Three rules keep the port free of deadlock.
+
+1. A read is issued only when the place for its whole response is reserved, so
+   RREADY is high in every cycle out of reset.
+2. AW is issued only when the whole burst's data is buffered, and W beats follow
+   AW order without gaps inside a burst. BREADY is high in every cycle out of
+   reset.
+3. A read of data the block wrote itself (spilled rows) is issued only after that
+   write's B response.
+
+Reads of reference pictures and co-located records never meet writes of the
+current picture, because the current slot is never a reference of itself.
+
+9. Concurrent events
+====================
+
+Where two requests meet on one register, address or resource, the outcome is
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - QUEUE_TAIL write while a descriptor is fetched
+     - The write is accepted. The fetch goes on with the entry it started, which
+       was queued before. The new entries are fetched in order after it.
+   * - QUEUE_TAIL write past a full queue
+     - Refused as in section 4.6. PSLVERR is set, QUEUE_TAIL and every other
+       register keep their values and no interrupt is raised.
+   * - QUEUE_TAIL write in the cycle the head advances
+     - The occupancy check uses the head of the write's setup phase.
+   * - Status record write against the interrupt
+     - PIC_DONE is set and QUEUE_HEAD advances only in the cycle of the status
+       write's B response, so a record is in memory when the host sees its
+       interrupt.
+   * - Frame and motion writes against the status write
+     - The status write's AW is issued only after every frame pixel write and
+       every co-located motion write of the picture has its B response.
+   * - Spill read against its write
+     - The read is issued only after the write's B response.
+   * - Event and W1C on one IRQ_STATUS bit in one cycle
+     - The bit stays set.
+   * - Event and clear of one counter in one cycle
+     - The counter holds the events of that cycle.
+   * - Soft reset against outstanding transfers
+     - No new AR or AW. Accepted W bursts complete. Every R and B response is
+       taken and dropped. The decoding state is reset only when nothing is
+       outstanding.
+   * - Soft reset against a status write's B response
+     - A B response in or before the cycle of the CTRL write completes the
+       picture. A later one is dropped and the picture is abandoned.
+   * - APB access in the first cycle after a reset
+     - Accepted normally, with PREADY in its access phase. The APB port is not
+       reset by a soft reset.
+   * - Hardware reset against outstanding transfers
+     - Every transaction is abandoned and the fabric is reset with the block.
+   * - Prefetch of the next descriptor against the current picture
+     - The next descriptor, parameter block and DPB table may be read while the
+       current picture is written. They are not used before the current status
+       record has its B response.
+   * - Base register write while busy
+     - Ignored, PSLVERR set.
+
+10. Errors and concealment
+==========================
+
+10.1 Error classes
+------------------
+
+The error classes are listed below. Bit c of ERR_FLAGS and ERR_COUNTc belong to
+class c.
+
+=====  ===========  ==========================================================
+Class  Name         Event
+=====  ===========  ==========================================================
+0      TRUNC        slice data ended early, or a stream read went past its end
+1      SYNTAX       illegal code or syntax value out of range
+2      MB_COUNT     macroblock count ran past the picture
+3      CABAC_TERM   end_of_slice_flag disagrees with the end of the NAL unit
+4      RANGE        a value was saturated at the standard's range
+5      AXI          SLVERR or DECERR response, one event per burst
+6      REJECT       picture rejected by its set-up checks
+7      REF_MISSING  an active reference list entry held no picture
+8      SLICE_DROP   slice dropped, its first macroblock not beyond the last decoded
+9      UNSUPPORTED  field picture, slice groups or other unsupported syntax
+=====  ===========  ==========================================================
+
+10.2 Behaviour
+--------------
+
+A slice that ends early, holds illegal syntax, runs past the picture or ends its
+CABAC data in the wrong place is closed and flagged. Its remaining macroblocks, up
+to the next slice's first macroblock or the end of the picture, are concealed.
+Macroblocks that no slice covers are concealed the same way, and CONCEALED counts
+them all. A concealed macroblock copies the co-located pixels of the nearest
+reference (smallest POC distance, ties to the lower slot) with zero motion and no
+residual, and is deblocked as a skipped inter macroblock. Without any reference
+it is mid-grey (128). A list entry without a picture is replaced by the
+concealment reference.
+
+Values pushed past the standard's ranges by corrupt but legal syntax are
+saturated and flagged as RANGE. An AXI error response is counted and flagged, and
+decoding goes on with the data returned. Stream reads past STREAM_LEN return zero
+and flag TRUNC. Every picture completes, so a status record is written and the
+interrupt raised for every descriptor whose fetch succeeded, and no write leaves
+the current slot's buffers, the status record and the spill region.

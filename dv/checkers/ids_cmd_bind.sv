@@ -1,0 +1,29 @@
+// ============================================================================
+// ids_cmd_bind.sv : binds the ids_cmd checker
+// ============================================================================
+
+bind ids_cmd ids_cmd_chk u_cmd_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .psel           (psel),
+    .penable        (penable),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .irq            (irq),
+    .irq_status     (u_regs.irq_status),
+    .irq_enable     (u_regs.irq_enable),
+    .queue_head     (queue_head),
+    .queue_tail     (queue_tail),
+    .soft_reset_done(soft_reset_done),
+    .core_rst_n     (core_rst_n),
+    .start          (pic.start),
+    .active         (pic.active),
+    .params         (pic.params),
+    .desc           (pic.desc),
+    .scaling        (pic.scaling),
+    .dpb            (pic.dpb),
+    .quiesce        (pic.quiesce),
+    .idle           (pic.idle),
+    .status_req     (wr.req_valid),
+    .status_rsp     (wr.rsp_valid)
+);

@@ -1,0 +1,109 @@
+// ============================================================================
+// ids_cmd_chk.sv : APB, queue, picture sequence and soft reset assertions
+// ============================================================================
+
+module ids_cmd_chk
+  import ids_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          psel,
+    input logic                          penable,
+    input logic                          pready,
+    input logic                          pslverr,
+    input logic                          irq,
+    input logic        [            3:0] irq_status,
+    input logic        [            3:0] irq_enable,
+    input logic        [QUEUE_PTR_W-1:0] queue_head,
+    input logic        [QUEUE_PTR_W-1:0] queue_tail,
+    input logic                          soft_reset_done,
+    input logic                          core_rst_n,
+    input logic                          start,
+    input logic                          active,
+    input pic_params_t                   params,
+    input desc_t                         desc,
+    input scaling_t                      scaling,
+    input dpb_slot_t   [  NUM_SLOTS-1:0] dpb,
+    input logic                          quiesce,
+    input logic                          idle,
+    input logic                          status_req,
+    input logic                          status_rsp
+);
+
+  // ==========================================================================
+  // APB
+  // ==========================================================================
+  a_pready_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  a_pslverr_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |=> !pready && !irq);
+
+  // ==========================================================================
+  // Interrupt and queue
+  // ==========================================================================
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    3'(queue_tail - queue_head) <= 3'(QUEUE_DEPTH));
+
+  a_head_on_status :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (queue_head != $past(
+      queue_head
+  )) |-> $past(
+      status_rsp
+  ) || $past(
+      soft_reset_done
+  ));
+
+  // ==========================================================================
+  // Picture sequence
+  // ==========================================================================
+  a_start_opens :
+  assert property (@(posedge clk) disable iff (!core_rst_n) start |-> active && !$past(active));
+
+  a_context_stable :
+  assert property (@(posedge clk) disable iff (!core_rst_n) active && $past(
+      active
+  ) |-> $stable(
+      params
+  ) && $stable(
+      desc
+  ) && $stable(
+      scaling
+  ) && $stable(
+      dpb
+  ));
+
+  a_status_after_picture :
+  assert property (@(posedge clk) disable iff (!core_rst_n) status_req |-> !active);
+
+  // ==========================================================================
+  // Soft reset
+  // ==========================================================================
+  a_core_reset_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      core_rst_n
+  ) |-> $past(
+      idle
+  ) && $past(
+      quiesce
+  ));
+
+  a_quiesce_through_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !core_rst_n && $past(rst_n) |-> quiesce);
+
+endmodule

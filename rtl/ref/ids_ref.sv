@@ -168,9 +168,23 @@ module ids_ref
   // ==========================================================================
   // Errors
   // ==========================================================================
+  // ids_axi counts AXI error responses for every client, so a failed fill is
+  // not reported here a second time. A partition that names a slot the DPB
+  // table does not hold is flagged.
+  logic slot_missing;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fill_err_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fill_err_seen = fill_err;
+  assign slot_missing = part.valid && part.ready &&
+      ((part.part.pred[0] && (part.part.slot[0] >= SLOT_W'(NUM_SLOTS) || !pic.dpb[part.part.slot[0]].valid)) ||
+       (part.part.pred[1] && (part.part.slot[1] >= SLOT_W'(NUM_SLOTS) || !pic.dpb[part.part.slot[1]].valid)));
+
   always_ff @(posedge clk) begin
     if (!rst_n) pic.ref_err <= '0;
-    else pic.ref_err <= fill_err ? err_vec_t'(1) << ERR_AXI : '0;
+    else pic.ref_err <= slot_missing ? err_vec_t'(1) << ERR_REF_MISSING : '0;
   end
 
 endmodule

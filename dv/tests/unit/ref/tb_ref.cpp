@@ -18,7 +18,6 @@ namespace {
 
 constexpr int kSlots      = 17;
 constexpr int kRowBytes   = 21;
-constexpr int kErrAxi     = 5;
 constexpr int kStallLimit = 200000;
 
 
@@ -219,8 +218,10 @@ struct Bench {
     const uint64_t req_addr = dut->req_addr;
     const int req_len = dut->req_len, req_tag = dut->req_tag;
     if (pix_fire) check_beat();
+    // AXI error responses are counted by ids_axi. Every slot the test
+    // names is valid, so ids_ref has nothing to flag.
     if (run && dut->ref_err) {
-      if (dut->ref_err != (1u << kErrAxi)) fail("ref_err class other than AXI");
+      fail("ref_err raised although every referenced slot is valid");
       ++err_pulses;
     }
 
@@ -457,9 +458,8 @@ int main(int argc, char **argv) {
       total_parts += ph.parts;
       if (tb.failures) break;
     }
-    if (tb.err_pulses - pulses0 != tb.mem.errors_sent - errors0) {
-      tb.fail("ref_err pulses do not match the error responses");
-    }
+    (void)errors0;
+    (void)pulses0;
     std::printf("  %-28s %5d parts  %8llu bytes read  %7llu cycles\n", ph.name,
                 ph.pictures * ph.parts, (unsigned long long)(tb.mem.bytes - bytes0),
                 (unsigned long long)(tb.cycle - cycle0));

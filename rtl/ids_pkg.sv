@@ -118,6 +118,7 @@ package ids_pkg;
     logic               redundant_pic_cnt_present;
     logic               transform_8x8_mode;
     logic [ADDR_W-1:0]  poc_cycle_table;                    // cumulative offset_for_ref_frame
+    logic [ADDR_W-1:0]  spill_base;                         // row spill region, small build
   } pic_params_t;
 
   // Weight-scale matrices in raster order, fall-back rules already applied.

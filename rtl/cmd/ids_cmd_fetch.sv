@@ -84,7 +84,6 @@ module ids_cmd_fetch
   logic                           param_error;
   logic                           dpb_error;
   logic                           slot_high;
-  logic         [     ADDR_W-1:0] spill_base;
 
   ids_cmd_reader #(
       .INDEX_W(INDEX_W)
@@ -277,7 +276,7 @@ module ids_cmd_fetch
           params.pic_init_qp_minus26           <= beat_data[6:0];
           params.chroma_qp_index_offset        <= beat_data[12:8];
           params.second_chroma_qp_index_offset <= beat_data[20:16];
-          spill_base                           <= beat_data[64+:ADDR_W];
+          params.spill_base                    <= beat_data[64+:ADDR_W];
         end
         default: begin
           for (int i = 0; i < 6; i++) begin
@@ -364,7 +363,7 @@ module ids_cmd_fetch
           (!params.frame_mbs_only && params.height_mbs[0]);
       check_reason[RJ_PITCH] = ((MB_X_W + 5)'(params.pitch) < width_bytes) ||
           (params.pitch[5:0] != '0);
-      if (SMALL && (spill_base[11:0] != '0)) check_reason[RJ_ALIGN] = 1'b1;
+      if (SMALL && (params.spill_base[11:0] != '0)) check_reason[RJ_ALIGN] = 1'b1;
     end
     if (!dpb_error) begin
       if (slot_misaligned != '0) check_reason[RJ_ALIGN] = 1'b1;
@@ -390,9 +389,5 @@ module ids_cmd_fetch
   always_ff @(posedge clk) begin
     if (state == F_CHECK) params.poc_cycle_table <= desc.param_addr + POC_TABLE_OFFSET;
   end
-
-  // The large build reads no spill region.
-  logic unused;
-  assign unused = ^{spill_base[ADDR_W-1:12]};
 
 endmodule

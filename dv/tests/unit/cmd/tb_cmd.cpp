@@ -113,7 +113,8 @@ const Layout params_layout{{"width_mbs", 9},
                            {"constrained_intra_pred", 1},
                            {"redundant_pic_cnt_present", 1},
                            {"transform_8x8_mode", 1},
-                           {"poc_cycle_table", 40}};
+                           {"poc_cycle_table", 40},
+                           {"spill_base", 40}};
 
 const Layout desc_layout{{"stream_addr", 40},  {"stream_len", 32},   {"param_addr", 40},
                          {"dpb_addr", 40},     {"status_addr", 40},  {"cur_slot", 5},
@@ -529,6 +530,7 @@ void check_context(Vids_cmd_tb* t, const Setup& s) {
   CHECK(params_layout.get(p, "chroma_qp_index_offset") == ((s.qp >> 8) & 31), "params.cqp");
   CHECK(params_layout.get(p, "second_chroma_qp_index_offset") == ((s.qp >> 16) & 31), "params.cqp2");
   CHECK(params_layout.get(p, "poc_cycle_table") == s.param_addr + 0x200, "params.poc_cycle_table");
+  CHECK(params_layout.get(p, "spill_base") == (s.spill & ((1ull << 40) - 1)), "params.spill_base");
 
   CHECK(desc_layout.get(d, "stream_addr") == s.stream_addr, "desc.stream_addr");
   CHECK(desc_layout.get(d, "stream_len") == s.stream_len, "desc.stream_len");

@@ -54,6 +54,7 @@ TEST_TARGETS :=
 -include dv/tests/unit/*/unit.mk
 -include dv/model/model.mk
 -include dv/harness/harness.mk
+-include dv/streamgen/streamgen.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all targets passed ($(TEST_TARGETS))"
@@ -76,3 +77,5 @@ synth-unit:
 	  VERILOG_FILES="$(SYN_FILES)" NUM_CORES=$(JOBS) \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) \
 	    WORK_HOME=$(abspath $(BUILD)/synth/$(SYN_UNIT)) $(SYN_TARGET)
+
+-include syn/syn.mk

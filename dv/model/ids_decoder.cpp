@@ -275,8 +275,16 @@ void Decoder::conceal_range(int from, int to, int flag) {
         si.chroma_qp_offset[0] = pps_active_->chroma_qp_offset[0];
         si.chroma_qp_offset[1] = pps_active_->chroma_qp_offset[1];
     }
-    slices_.push_back(si);
-    int slice = int(slices_.size()) - 1;
+    // Macroblocks concealed after an error belong to the closed slice, so the
+    // deblocking of disable_deblocking_filter_idc 2 filters the edge between
+    // them. Macroblocks no slice covered form a region of their own.
+    int slice;
+    if (error_close && !slices_.empty()) {
+        slice = int(slices_.size()) - 1;
+    } else {
+        slices_.push_back(si);
+        slice = int(slices_.size()) - 1;
+    }
     pic_errors_ |= error_close ? flag : (flag | kErrUncovered);
     for (int a = from; a < to; ++a) conceal_mb(a, slice);
     last_decoded_mb_ = to - 1;

@@ -1,0 +1,263 @@
+#!/bin/bash
+# ============================================================================
+# check_streams.sh : project-made streams against ffmpeg and the model
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD_DIR:-$root/build/streamgen}
+work=$build/streams
+sg=${STREAMGEN:-$build/ids_streamgen}
+model=${MODEL:-$build/model/ids_model}
+edits=$root/dv/tests/cases/streamgen
+known=${KNOWN_ISSUES:-$root/dv/tests/known_issues.txt}
+jobs=${JOBS:-3}
+
+# tools
+for tool in ffmpeg "$sg" "$model"; do
+  command -v "$tool" >/dev/null || { echo "check_streams: $tool not found (make streamgen-tools)"; echo "0 passed, 1 failed"; exit 1; }
+done
+rm -rf "$work"
+mkdir -p "$work"
+
+# ----------------------------------------------------------------------------
+# Cases
+# ----------------------------------------------------------------------------
+# name | conf or err | lavfi source, or synth | frames | x264 options | edit file | checks
+# A conforming stream must decode without messages and match ffmpeg byte for
+# byte. An error stream's expected output is the model's decode. Checks are
+# trace patterns (pattern=REGEX, several joined by &&), stream bytes
+# (bytes=HEX), the exactly known first frame (known) or error expectations
+# (error_pic, error_flags for all of a mask, error_any for one of a mask,
+# intact_frames). Synthesized cases add their own.
+B1="-bf 1 -refs 3 -x264-params weightp=0:b-pyramid=none:b-adapt=0:scenecut=0"
+B2="-bf 2 -refs 2 -x264-params weightp=0:b-adapt=0:scenecut=0"
+cases=(
+  "deblock2_cavlc|conf|testsrc2=size=176x144|6|-coder 0 -qp 28 -bf 0 -x264-params slices=4|deblock2|pattern=disable_deblocking=2"
+  "deblock2_cabac_b|conf|testsrc=size=176x144|8|-coder 1 -qp 30 -bf 2 -x264-params slices=3:b-adapt=0|deblock2|pattern=type=B .*disable_deblocking=2"
+  "deblock_mixed|conf|testsrc2=size=176x144|8|-coder 1 -qp 32 -bf 2 -x264-params slices=3:b-adapt=0|deblock_mixed|pattern=disable_deblocking=1&&disable_deblocking=2 alpha_offset=6"
+  "cabac_zero_words|conf|testsrc2=size=176x144|6|-coder 1 -qp 26 -bf 2 -x264-params slices=2:b-adapt=0|cabac_zero_words|bytes=000003000003000003"
+  "pcm_cavlc|conf|synth||||known pattern=type=I_PCM&&type=P mb_type=3 cbp"
+  "pcm_cabac|conf|synth||||known pattern=type=I_PCM&&type=P_Skip"
+  "ltref_cavlc|conf|testsrc2=size=176x144|8|-coder 0 -qp 26 -bf 0 -refs 3 -x264-params weightp=0|ltref|pattern=MMCO op=3&&MMCO op=5&&idx=0 .*long_term=1"
+  "ltref_cabac|conf|testsrc=size=176x144|8|-coder 1 -qp 26 -bf 0 -refs 3 -x264-params weightp=0|ltref|pattern=MMCO op=6&&REFMOD list=0 idc=2"
+  "mmco5_mid|conf|testsrc2=size=176x144|8|-coder 0 -qp 26 -bf 0 -refs 1|mmco5_mid|pattern=MMCO op=5"
+  "mmco3_temporal|conf|mandelbrot=size=176x144|9|-coder 1 -qp 26 $B1:direct=temporal|mmco3_temporal|pattern=REFLIST list=0 idx=0 .*long_term=1&&type=B_Skip"
+  "listmod_temporal|conf|mandelbrot=size=176x144|9|-coder 1 -qp 26 $B1:direct=temporal:slices=2|listmod_slices|pattern=REFMOD list=1"
+  "listmod_spatial|conf|testsrc2=size=176x144|9|-coder 0 -qp 26 $B1:direct=spatial:slices=2|listmod_slices|pattern=REFMOD list=1"
+  "bipred_explicit_cabac|conf|testsrc2=size=176x144|10|-coder 1 -qp 26 $B2|explicit_bipred|pattern=WP list=1 idx=0 luma_flag=1"
+  "bipred_explicit_cavlc|conf|mandelbrot=size=176x144|10|-coder 0 -qp 26 $B2|explicit_bipred|pattern=WPDENOM luma=7"
+  "qp51_limit|conf|synth||||pattern=qpy=51"
+  "trunc_residual|err|synth||||"
+  "trunc_mvd|err|synth||||"
+  "overrun_skip|err|synth||||"
+  "overrun_pcm_cavlc|err|synth||||"
+  "overrun_pcm_cabac|err|synth||||"
+  "cabac_end_early|err|synth||||"
+  "conceal_equiv_cavlc|err|synth||||"
+  "conceal_equiv_cabac|err|synth||||"
+  "conceal_equiv_cavlc_idc2|err|synth||||"
+  "conceal_equiv_cabac_idc2|err|synth||||"
+  "qp51_overflow|err|synth||||"
+  "missing_ref|err|synth||||"
+  "corrupt_cavlc|err|testsrc2=size=176x144|6|-coder 0 -qp 26 -bf 0|corrupt_cavlc|error_pic=3 intact_frames=3"
+  "corrupt_cabac|err|testsrc2=size=176x144|6|-coder 1 -qp 26 -bf 0|corrupt_cabac|error_pic=2 intact_frames=2"
+  "trunc_cabac|err|testsrc=size=176x144|6|-coder 1 -qp 24 -bf 0 -x264-params slices=2|trunc_cabac|error_pic=2 error_flags=0x2 intact_frames=2"
+  "slice_order|err|testsrc2=size=176x144|6|-coder 0 -qp 28 -bf 0 -x264-params slices=4|slice_order|error_pic=2 error_flags=0x90 intact_frames=2"
+  "no_reference|err|testsrc2=size=176x144|5|-coder 0 -qp 28 -bf 0|no_reference|error_pic=0 error_flags=0x40"
+)
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+# Picture size in samples from the SPS
+frame_size() {
+  "$sg" dump "$1" | awk '/^SPS/ { split($4, d, "x"); print d[1] * 16, d[2] * 16; exit }'
+}
+
+# Decodes a conforming stream with both decoders and compares them
+decode_conforming() {
+  local s=$1 w=$2 h=$3
+  ffmpeg -v error -y -i "$s.264" -f rawvideo -pix_fmt yuv420p "$s.ffmpeg.yuv" 2> "$s.ffmpeg.log" ||
+    { echo "ffmpeg failed"; return 1; }
+  [ -s "$s.ffmpeg.log" ] && { echo "ffmpeg reported: $(head -1 "$s.ffmpeg.log")"; return 1; }
+  "$model" --trace "$s.trace" "$s.264" "$s.model.yuv" 2> "$s.model.log" || { echo "model failed"; return 1; }
+  grep -q " 0 with errors" "$s.model.log" || { echo "model flagged errors: $(tail -1 "$s.model.log")"; return 1; }
+  local diff
+  diff=$("$sg" yuvdiff "$s.model.yuv" "$s.ffmpeg.yuv" "$w" "$h") || { echo "model and ffmpeg $diff"; return 1; }
+  return 0
+}
+
+# Flags of picture n (decode order) from the trace
+picture_flags() {
+  awk -v n="$2" '/^PIC / { if (k++ == n) { sub("errors=", "", $5); print $5 } }' "$1"
+}
+
+# ----------------------------------------------------------------------------
+# One case; writes NAME.result
+# ----------------------------------------------------------------------------
+run_case() {
+  local name kind src frames opts edit checks
+  IFS='|' read -r name kind src frames opts edit checks <<< "$1"
+  local s=$work/$name info="" w h reason=""
+  record_fail() { echo "FAIL $name ($*)" > "$s.result"; }
+
+  # stream
+  if [ "$src" = synth ]; then
+    local known=""
+    [[ " $checks " == *" known "* ]] && known=$s.known.yuv
+    # shellcheck disable=SC2086
+    info=$("$sg" synth "$name" "$s.264" $known) || { record_fail "generation"; return; }
+  else
+    # shellcheck disable=SC2086
+    ffmpeg -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$s.src.264" ||
+      { record_fail "x264 encode"; return; }
+    "$sg" rewrite "$edits/$edit.edits" "$s.src.264" "$s.264" 2> "$s.rewrite.log" ||
+      { record_fail "rewrite: $(head -1 "$s.rewrite.log")"; return; }
+  fi
+  read -r w h <<< "$(frame_size "$s.264")"
+  [ -n "$w" ] || { record_fail "no SPS"; return; }
+
+  # conforming streams
+  if [ "$kind" = conf ]; then
+    reason=$(decode_conforming "$s" "$w" "$h") || { record_fail "$reason"; return; }
+    cp "$s.ffmpeg.yuv" "$s.expected.yuv"
+    for check in $checks; do
+      case $check in
+        known)
+          cmp -s -n "$(stat -c %s "$s.known.yuv")" "$s.known.yuv" "$s.ffmpeg.yuv" ||
+            { record_fail "first frame differs from the coded samples"; return; } ;;
+        bytes=*)
+          od -An -tx1 -v "$s.264" | tr -s ' \n' '  ' | grep -q " $(sed 's/\(..\)/\1 /g' <<< "${check#bytes=}")" ||
+            { record_fail "stream lacks ${check#bytes=}"; return; } ;;
+      esac
+    done
+    if [[ "$checks" == *pattern=* ]]; then
+      local patterns=${checks#*pattern=} p
+      while [ -n "$patterns" ]; do
+        p=${patterns%%&&*}
+        grep -q -- "$p" "$s.trace" || { record_fail "trace lacks '$p'"; return; }
+        [ "$p" = "$patterns" ] && break
+        patterns=${patterns#*&&}
+      done
+    fi
+    echo "PASS $name (matches ffmpeg)" > "$s.result"
+    rm -f "$s.trace"
+    return
+  fi
+
+  # error streams: expectations from the table and from the generator
+  local error_pic="" error_flags="" error_any="" error_mb="" full="" intact_frames=0 regions=()
+  for kv in $checks $info; do
+    case $kv in
+      error_pic=*) error_pic=${kv#*=} ;;
+      error_flags=*) error_flags=${kv#*=} ;;
+      error_any=*) error_any=${kv#*=} ;;
+      error_mb=*) error_mb=${kv#*=} ;;
+      full=*) full=${kv#*=} ;;
+      intact_frames=*) intact_frames=${kv#*=} ;;
+      intact=* | conceal=*) regions+=("$kv") ;;
+    esac
+  done
+
+  # reference decode of the undamaged stream
+  local f=$s.full
+  if [ "$src" = synth ]; then
+    if [ -n "$full" ]; then
+      "$sg" synth "$full" "$f.264" > /dev/null || { record_fail "generation of $full"; return; }
+      reason=$(decode_conforming "$f" "$w" "$h") || { record_fail "$full is not conforming: $reason"; return; }
+    fi
+  else
+    cp "$s.src.264" "$f.264"
+    reason=$(decode_conforming "$f" "$w" "$h") || { record_fail "source is not conforming: $reason"; return; }
+  fi
+
+  # model decode, which is the expected output
+  "$model" --trace "$s.trace" "$s.264" "$s.model.yuv" 2> "$s.model.log" || { record_fail "model failed"; return; }
+  cp "$s.model.yuv" "$s.expected.yuv"
+  local pictures pics
+  pictures=$("$sg" dump "$s.264" | grep -c '^SLICE.* slice=0 ')
+  pics=$(grep -c '^PIC ' "$s.trace")
+  [ "$pics" -eq "$pictures" ] || { record_fail "model decoded $pics of $pictures pictures"; return; }
+
+  # flags: clear before the damaged picture, the expected class in it
+  local k flags
+  for ((k = 0; k < error_pic; k++)); do
+    flags=$(picture_flags "$s.trace" "$k")
+    [ "$flags" = 0x0 ] || { record_fail "picture $k flagged $flags"; return; }
+  done
+  flags=$(picture_flags "$s.trace" "$error_pic")
+  [ "$flags" != 0x0 ] || { record_fail "picture $error_pic not flagged"; return; }
+  if [ -n "$error_flags" ] && (((flags & error_flags) != error_flags)); then
+    record_fail "picture $error_pic flagged $flags, expected $error_flags"
+    return
+  fi
+  if [ -n "$error_any" ] && (((flags & error_any) == 0)); then
+    record_fail "picture $error_pic flagged $flags, expected one of $error_any"
+    return
+  fi
+  if [ -n "$error_mb" ]; then
+    awk -v n="$error_pic" '/^PIC /{k++} /^ERR slice=/ && k == n {print; exit}' "$s.trace" |
+      grep -q " mb=$error_mb " || { record_fail "first error of picture $error_pic is not at macroblock $error_mb"; return; }
+  fi
+
+  # undamaged frames and regions against ffmpeg's decode of the full stream
+  local mbs=$(((w / 16) * (h / 16)))
+  for ((k = 0; k < intact_frames; k++)); do
+    reason=$("$sg" mbcmp "$s.model.yuv" "$k" "$f.ffmpeg.yuv" "$k" "$w" "$h" 0 "$mbs") ||
+      { record_fail "frame $k: $reason"; return; }
+  done
+  for region in "${regions[@]}"; do
+    local spec=${region#*=} pic first end ref
+    IFS=: read -r pic first end ref <<< "$spec"
+    [ -n "$ref" ] || ref=$pic
+    reason=$("$sg" mbcmp "$s.model.yuv" "$pic" "$f.ffmpeg.yuv" "$ref" "$w" "$h" "$first" "$end") ||
+      { record_fail "${region%%=*} $spec: $reason"; return; }
+  done
+
+  # ffmpeg's own concealment is only noted
+  local note
+  ffmpeg -v quiet -y -i "$s.264" -f rawvideo -pix_fmt yuv420p "$s.ffmpeg.yuv"
+  note=$("$sg" yuvdiff "$s.model.yuv" "$s.ffmpeg.yuv" "$w" "$h")
+  echo "PASS $name (flags $flags; ffmpeg $note)" > "$s.result"
+  rm -f "$s.trace" "$f.trace"
+}
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+"$sg" selftest || { echo "0 passed, 1 failed"; exit 1; }
+for c in "${cases[@]}"; do
+  run_case "$c" &
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+done
+wait
+
+# Verdicts; a case on the known-issues list counts as XFAIL or XPASS
+pass=0
+fail=0
+xfail=0
+xpass=0
+for c in "${cases[@]}"; do
+  name=${c%%|*}
+  if [ -f "$work/$name.result" ]; then
+    line=$(cat "$work/$name.result")
+  else
+    line="FAIL $name (no result)"
+  fi
+  listed=$(grep -E "^$name([[:space:]]|$)" "$known" 2>/dev/null | head -1)
+  if [[ $line == PASS* ]] && [ -n "$listed" ]; then
+    xpass=$((xpass + 1))
+    line="XPASS ${line#PASS }"
+  elif [[ $line == PASS* ]]; then
+    pass=$((pass + 1))
+  elif [ -n "$listed" ]; then
+    xfail=$((xfail + 1))
+    line="XFAIL ${line#FAIL }"
+  else
+    fail=$((fail + 1))
+  fi
+  echo "$line"
+done
+echo "$xfail known issues failed as listed, $xpass passed though listed"
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]

@@ -1,0 +1,8 @@
+rtl/cavlc/ids_cavlc_pkg.sv
+rtl/cavlc/ids_cavlc_resid.sv
+rtl/cavlc/ids_cavlc_blkseq.sv
+rtl/cavlc/ids_cavlc_nbreq.sv
+rtl/cavlc/ids_cavlc_pcm.sv
+rtl/cavlc/ids_cavlc_synout.sv
+rtl/cavlc/ids_cavlc_mb.sv
+rtl/cavlc/ids_cavlc.sv

@@ -1,0 +1,421 @@
+// ============================================================================
+// ids_itq_idct8.sv : 8x8 inverse transform and I_PCM block gather
+// ============================================================================
+
+module ids_itq_idct8
+  import ids_pkg::*;
+  import ids_itq_pkg::*;
+#(
+    parameter bit SMALL = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Scaled 8x8 chunks or I_PCM rows
+    input  logic                    in_valid,
+    input  logic                    in_pcm,
+    input  logic                    in_chroma,
+    input  logic [ 2:0]             in_row,
+    input  logic                    in_half,
+    input  logic                    in_last,
+    input  logic                    in_field,
+    input  logic [15:0][COEF_W-1:0] in_coef,
+    output logic                    coll_free,
+
+    // 4x4 blocks of each quadrant, in order
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output logic [15:0][OUT_W-1:0] out_res,
+    output logic                   out_coded,
+
+    output logic range_err
+);
+
+  localparam int unsigned UNITS = SMALL ? 1 : 2;  // 1-D transforms per pass and cycle
+  localparam int unsigned STEPS = 8 / UNITS;
+  localparam int unsigned CNT_W = $clog2(STEPS);
+  localparam int unsigned WIDE_W = COEF_W + 3;
+
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef coef_t [7:0] vec8_t;
+
+  // ==========================================================================
+  // 8-point passes, each named step saturated to 16 bits
+  // ==========================================================================
+  function automatic void pass8_first(input vec8_t d, output vec8_t e, output logic over);
+    wide_t [7:0] x;
+    wide_t [7:0] raw;
+    for (int k = 0; k < 8; k++) x[k] = wide_t'(d[k]);
+    raw[0] = x[0] + x[4];
+    raw[1] = -x[3] + x[5] - x[7] - (x[7] >>> 1);
+    raw[2] = x[0] - x[4];
+    raw[3] = x[1] + x[7] - x[3] - (x[3] >>> 1);
+    raw[4] = (x[2] >>> 1) - x[6];
+    raw[5] = -x[1] + x[7] + x[5] + (x[5] >>> 1);
+    raw[6] = x[2] + (x[6] >>> 1);
+    raw[7] = x[3] + x[5] + x[1] + (x[1] >>> 1);
+    over   = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      e[k] = sat16(40'(raw[k]));
+      if (over16(40'(raw[k]))) over = 1'b1;
+    end
+  endfunction
+
+  function automatic void pass8_second(input vec8_t e, output vec8_t g, output logic over);
+    wide_t [7:0] x;
+    wide_t [7:0] f_raw;
+    vec8_t       f;
+    wide_t [7:0] g_raw;
+    for (int k = 0; k < 8; k++) x[k] = wide_t'(e[k]);
+    f_raw[0] = x[0] + x[6];
+    f_raw[1] = x[1] + (x[7] >>> 2);
+    f_raw[2] = x[2] + x[4];
+    f_raw[3] = x[3] + (x[5] >>> 2);
+    f_raw[4] = x[2] - x[4];
+    f_raw[5] = (x[3] >>> 2) - x[5];
+    f_raw[6] = x[0] - x[6];
+    f_raw[7] = x[7] - (x[1] >>> 2);
+    over = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      f[k] = sat16(40'(f_raw[k]));
+      if (over16(40'(f_raw[k]))) over = 1'b1;
+    end
+    g_raw[0] = wide_t'(f[0]) + wide_t'(f[7]);
+    g_raw[1] = wide_t'(f[2]) + wide_t'(f[5]);
+    g_raw[2] = wide_t'(f[4]) + wide_t'(f[3]);
+    g_raw[3] = wide_t'(f[6]) + wide_t'(f[1]);
+    g_raw[4] = wide_t'(f[6]) - wide_t'(f[1]);
+    g_raw[5] = wide_t'(f[4]) - wide_t'(f[3]);
+    g_raw[6] = wide_t'(f[2]) - wide_t'(f[5]);
+    g_raw[7] = wide_t'(f[0]) - wide_t'(f[7]);
+    for (int k = 0; k < 8; k++) begin
+      g[k] = sat16(40'(g_raw[k]));
+      if (over16(40'(g_raw[k]))) over = 1'b1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Collect buffers (scan order, or raster for I_PCM)
+  // ==========================================================================
+  coef_t [1:0][63:0] coll_q;
+  logic  [1:0]       coll_full_q;
+  logic  [1:0]       coll_field_q;
+  logic  [1:0]       coll_pcm_q;
+  logic              coll_wr_q;
+  logic              coll_rd_q;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      if (!in_pcm) begin
+        for (int l = 0; l < 16; l++) coll_q[coll_wr_q][{l[3:0], in_row[1:0]}] <= in_coef[l];
+      end else if (in_chroma) begin
+        for (int c = 0; c < 8; c++) begin
+          coll_q[coll_wr_q][{in_row[1:0], 1'b0, c[2:0]}] <= in_coef[c];
+          coll_q[coll_wr_q][{in_row[1:0], 1'b1, c[2:0]}] <= in_coef[8+c];
+        end
+      end else begin
+        for (int c = 0; c < 8; c++) begin
+          coll_q[coll_wr_q][{in_row, c[2:0]}] <= in_coef[{in_half, c[2:0]}];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_last) begin
+      coll_field_q[coll_wr_q] <= in_field;
+      coll_pcm_q[coll_wr_q]   <= in_pcm;
+    end
+  end
+
+  // ==========================================================================
+  // Pass control
+  // ==========================================================================
+  logic                               row_active_q;
+  logic  [CNT_W-1:0]                  row_cnt_q;
+  logic                               row_src_q;
+  logic                               row_dst_q;
+  logic                               row_pcm_q;
+  logic                               row_start;
+  logic                               row_end;
+
+  logic                               col_active_q;
+  logic  [CNT_W-1:0]                  col_cnt_q;
+  logic                               col_src_q;
+  logic                               col_dst_q;
+  logic                               col_pcm_q;
+  logic                               col_start;
+  logic                               col_end;
+
+  coef_t [      1:0][63:0]            rb_q;
+  logic  [      1:0]                  rb_busy_q;
+  logic  [      1:0]                  rb_ready_q;
+  logic  [      1:0]                  rb_pcm_q;
+  logic                               rb_wr_q;
+  logic                               rb_rd_q;
+
+  logic  [      1:0][63:0][OUT_W-1:0] ob_q;
+  logic  [      1:0]                  ob_busy_q;
+  logic  [      1:0]                  ob_ready_q;
+  logic                               ob_wr_q;
+  logic                               ob_rd_q;
+  logic  [      1:0]                  out_blk_q;
+  logic                               out_pop;
+  logic                               out_done;
+
+  logic                               r1_valid_q;
+  logic                               r1_last_q;
+  logic  [CNT_W-1:0]                  r1_cnt_q;
+  logic                               r1_dst_q;
+  logic                               r1_pcm_q;
+  vec8_t [UNITS-1:0]                  r1_q;
+
+  logic                               c1_valid_q;
+  logic                               c1_last_q;
+  logic  [CNT_W-1:0]                  c1_cnt_q;
+  logic                               c1_dst_q;
+  logic                               c1_pcm_q;
+  vec8_t [UNITS-1:0]                  c1_q;
+
+  logic                               rb_free;
+  logic                               ob_free;
+
+  assign row_end   = row_active_q && (32'(row_cnt_q) == STEPS - 1);
+  assign col_end   = col_active_q && (32'(col_cnt_q) == STEPS - 1);
+  assign out_pop   = out_valid && out_ready;
+  assign out_done  = out_pop && (out_blk_q == 2'd3);
+
+  // A buffer freed in this cycle can be claimed in the same cycle
+  assign rb_free   = !rb_busy_q[rb_wr_q] || (col_end && (col_src_q == rb_wr_q));
+  assign ob_free   = !ob_busy_q[ob_wr_q] || (out_done && (ob_rd_q == ob_wr_q));
+  assign row_start = (!row_active_q || row_end) && coll_full_q[coll_rd_q] && rb_free;
+  assign col_start = (!col_active_q || col_end) && rb_ready_q[rb_rd_q] && ob_free;
+  assign coll_free = row_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coll_full_q  <= '0;
+      coll_wr_q    <= 1'b0;
+      coll_rd_q    <= 1'b0;
+      row_active_q <= 1'b0;
+      row_cnt_q    <= '0;
+      rb_busy_q    <= '0;
+      rb_ready_q   <= '0;
+      rb_wr_q      <= 1'b0;
+      rb_rd_q      <= 1'b0;
+      col_active_q <= 1'b0;
+      col_cnt_q    <= '0;
+      ob_busy_q    <= '0;
+      ob_ready_q   <= '0;
+      ob_wr_q      <= 1'b0;
+      ob_rd_q      <= 1'b0;
+      out_blk_q    <= '0;
+    end else begin
+      // Collect
+      if (row_end) coll_full_q[row_src_q] <= 1'b0;
+      if (in_valid && in_last) begin
+        coll_full_q[coll_wr_q] <= 1'b1;
+        coll_wr_q              <= !coll_wr_q;
+      end
+
+      // Row pass
+      if (col_end) begin
+        rb_busy_q[col_src_q]  <= 1'b0;
+        rb_ready_q[col_src_q] <= 1'b0;
+      end
+      if (r1_valid_q && r1_last_q) rb_ready_q[r1_dst_q] <= 1'b1;
+      if (row_start) begin
+        row_active_q       <= 1'b1;
+        row_cnt_q          <= '0;
+        coll_rd_q          <= !coll_rd_q;
+        rb_wr_q            <= !rb_wr_q;
+        rb_busy_q[rb_wr_q] <= 1'b1;
+      end else if (row_end) begin
+        row_active_q <= 1'b0;
+      end else if (row_active_q) begin
+        row_cnt_q <= row_cnt_q + 1'b1;
+      end
+
+      // Column pass
+      if (out_done) begin
+        ob_busy_q[ob_rd_q]  <= 1'b0;
+        ob_ready_q[ob_rd_q] <= 1'b0;
+        ob_rd_q             <= !ob_rd_q;
+      end
+      if (c1_valid_q && c1_last_q) ob_ready_q[c1_dst_q] <= 1'b1;
+      if (col_start) begin
+        col_active_q       <= 1'b1;
+        col_cnt_q          <= '0;
+        rb_rd_q            <= !rb_rd_q;
+        ob_wr_q            <= !ob_wr_q;
+        ob_busy_q[ob_wr_q] <= 1'b1;
+      end else if (col_end) begin
+        col_active_q <= 1'b0;
+      end else if (col_active_q) begin
+        col_cnt_q <= col_cnt_q + 1'b1;
+      end
+
+      // Output
+      if (out_pop) out_blk_q <= out_blk_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_start) begin
+      row_src_q         <= coll_rd_q;
+      row_dst_q         <= rb_wr_q;
+      row_pcm_q         <= coll_pcm_q[coll_rd_q];
+      rb_pcm_q[rb_wr_q] <= coll_pcm_q[coll_rd_q];
+    end
+    if (col_start) begin
+      col_src_q <= rb_rd_q;
+      col_dst_q <= ob_wr_q;
+      col_pcm_q <= rb_pcm_q[rb_rd_q];
+    end
+  end
+
+  // ==========================================================================
+  // Row pass: e in the first stage, f and g in the second
+  // ==========================================================================
+  coef_t [     63:0] raster;
+  vec8_t [UNITS-1:0] row_in;
+  vec8_t [UNITS-1:0] row_e;
+  logic              row_over;
+
+  always_comb begin
+    for (int p = 0; p < 64; p++) begin
+      if (coll_pcm_q[row_src_q]) raster[p] = coll_q[row_src_q][p];
+      else if (coll_field_q[row_src_q]) raster[p] = coll_q[row_src_q][unscan8(1'b1, 6'(p))];
+      else raster[p] = coll_q[row_src_q][unscan8(1'b0, 6'(p))];
+    end
+    row_over = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      logic over;
+      for (int c = 0; c < 8; c++) row_in[u][c] = raster[(32'(row_cnt_q)*UNITS+u)*8+c];
+      pass8_first(row_in[u], row_e[u], over);
+      if (row_pcm_q) row_e[u] = row_in[u];
+      else if (over) row_over = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) r1_valid_q <= 1'b0;
+    else r1_valid_q <= row_active_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_active_q) begin
+      r1_q      <= row_e;
+      r1_cnt_q  <= row_cnt_q;
+      r1_last_q <= row_end;
+      r1_dst_q  <= row_dst_q;
+      r1_pcm_q  <= row_pcm_q;
+    end
+  end
+
+  vec8_t [UNITS-1:0] row_g;
+  logic              row2_over;
+
+  always_comb begin
+    row2_over = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      logic over;
+      pass8_second(r1_q[u], row_g[u], over);
+      if (r1_pcm_q) row_g[u] = r1_q[u];
+      else if (over) row2_over = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_valid_q) begin
+      for (int u = 0; u < UNITS; u++) begin
+        for (int c = 0; c < 8; c++) begin
+          rb_q[r1_dst_q][(32'(r1_cnt_q)*UNITS+u)*8+c] <= row_g[u][c];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Column pass: h in the first stage, k, m and rounding in the second
+  // ==========================================================================
+  vec8_t [UNITS-1:0] col_in;
+  vec8_t [UNITS-1:0] col_h;
+  logic              col_over;
+
+  always_comb begin
+    col_over = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      logic over;
+      for (int i = 0; i < 8; i++) col_in[u][i] = rb_q[col_src_q][i*8+32'(col_cnt_q)*UNITS+u];
+      pass8_first(col_in[u], col_h[u], over);
+      if (col_pcm_q) col_h[u] = col_in[u];
+      else if (over) col_over = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) c1_valid_q <= 1'b0;
+    else c1_valid_q <= col_active_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (col_active_q) begin
+      c1_q      <= col_h;
+      c1_cnt_q  <= col_cnt_q;
+      c1_last_q <= col_end;
+      c1_dst_q  <= col_dst_q;
+      c1_pcm_q  <= col_pcm_q;
+    end
+  end
+
+  logic [UNITS-1:0][7:0][OUT_W-1:0] col_res;
+  logic                             col2_over;
+
+  always_comb begin
+    col2_over = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      vec8_t m;
+      logic  over;
+      pass8_second(c1_q[u], m, over);
+      if (!c1_pcm_q && over) col2_over = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        col_res[u][i] = c1_pcm_q ? c1_q[u][i][OUT_W-1:0] : OUT_W'((wide_t'(m[i]) + wide_t'(32)) >>> 6);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c1_valid_q) begin
+      for (int u = 0; u < UNITS; u++) begin
+        for (int i = 0; i < 8; i++) begin
+          ob_q[c1_dst_q][i*8+32'(c1_cnt_q)*UNITS+u] <= col_res[u][i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) range_err <= 1'b0;
+    else
+      range_err <= (row_active_q && row_over) || (r1_valid_q && row2_over) ||
+          (col_active_q && col_over) || (c1_valid_q && col2_over);
+  end
+
+  // ==========================================================================
+  // Output blocks: top left, top right, bottom left, bottom right
+  // ==========================================================================
+  assign out_valid = ob_ready_q[ob_rd_q];
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        out_res[i*4+j] = ob_q[ob_rd_q][(4*32'(out_blk_q[1])+i)*8+4*32'(out_blk_q[0])+j];
+      end
+    end
+  end
+
+  assign out_coded = (out_res != '0);
+
+endmodule

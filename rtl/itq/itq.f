@@ -1,0 +1,7 @@
+rtl/itq/ids_itq_pkg.sv
+rtl/itq/ids_itq_buf.sv
+rtl/itq/ids_itq_seq.sv
+rtl/itq/ids_itq_scale.sv
+rtl/itq/ids_itq_idct4.sv
+rtl/itq/ids_itq_idct8.sv
+rtl/itq/ids_itq.sv

@@ -383,7 +383,11 @@ and flagged, so reads stay inside a DPB buffer. A P or B slice with no reference
 at all is closed as an error and concealed.
 
 Values that leave the standard's ranges are saturated at the range limit and
-flagged. Stream reads past the buffer return zero and flag truncation. AXI error
+flagged. The saturation points are fixed, so the reference model and the RTL
+agree on corrupt data. They are the scaled coefficients d, the values e, f, g
+and h of the 4x4 inverse transform, every intermediate of both passes of the
+8x8 inverse transform, and f and dc of the luma and chroma DC transforms. Each
+is limited to -32768 to 32767. Stream reads past the buffer return zero and flag truncation. AXI error
 responses are counted and flagged, and decoding continues. Every loop is bounded,
 so a picture always completes.
 

@@ -76,20 +76,20 @@ void idct4x4(const int coeff[16], int residual[16]) {
     int f[16];
     for (int i = 0; i < 4; ++i) {
         const int *d = coeff + 4 * i;
-        int e0 = d[0] + d[2];
-        int e1 = d[0] - d[2];
-        int e2 = (d[1] >> 1) - d[3];
-        int e3 = d[1] + (d[3] >> 1);
+        int e0 = sat16(d[0] + d[2]);
+        int e1 = sat16(d[0] - d[2]);
+        int e2 = sat16((d[1] >> 1) - d[3]);
+        int e3 = sat16(d[1] + (d[3] >> 1));
         f[4 * i + 0] = sat16(e0 + e3);
         f[4 * i + 1] = sat16(e1 + e2);
         f[4 * i + 2] = sat16(e1 - e2);
         f[4 * i + 3] = sat16(e0 - e3);
     }
     for (int j = 0; j < 4; ++j) {
-        int g0 = f[j] + f[8 + j];
-        int g1 = f[j] - f[8 + j];
-        int g2 = (f[4 + j] >> 1) - f[12 + j];
-        int g3 = f[4 + j] + (f[12 + j] >> 1);
+        int g0 = sat16(f[j] + f[8 + j]);
+        int g1 = sat16(f[j] - f[8 + j]);
+        int g2 = sat16((f[4 + j] >> 1) - f[12 + j]);
+        int g3 = sat16(f[4 + j] + (f[12 + j] >> 1));
         residual[j]      = (sat16(g0 + g3) + 32) >> 6;
         residual[4 + j]  = (sat16(g1 + g2) + 32) >> 6;
         residual[8 + j]  = (sat16(g1 - g2) + 32) >> 6;
@@ -102,22 +102,23 @@ namespace {
 void idct8_1d(const int *in, int step, int *out, int out_step) {
     int d[8];
     for (int k = 0; k < 8; ++k) d[k] = in[k * step];
-    int a0 = d[0] + d[4];
-    int a4 = d[0] - d[4];
-    int a2 = (d[2] >> 1) - d[6];
-    int a6 = d[2] + (d[6] >> 1);
-    int b0 = a0 + a6;
-    int b2 = a4 + a2;
-    int b4 = a4 - a2;
-    int b6 = a0 - a6;
-    int a1 = -d[3] + d[5] - d[7] - (d[7] >> 1);
-    int a3 = d[1] + d[7] - d[3] - (d[3] >> 1);
-    int a5 = -d[1] + d[7] + d[5] + (d[5] >> 1);
-    int a7 = d[3] + d[5] + d[1] + (d[1] >> 1);
-    int b1 = a1 + (a7 >> 2);
-    int b7 = a7 - (a1 >> 2);
-    int b3 = a3 + (a5 >> 2);
-    int b5 = (a3 >> 2) - a5;
+    // Every intermediate the standard bounds is saturated, as in the RTL
+    int a0 = sat16(d[0] + d[4]);
+    int a4 = sat16(d[0] - d[4]);
+    int a2 = sat16((d[2] >> 1) - d[6]);
+    int a6 = sat16(d[2] + (d[6] >> 1));
+    int b0 = sat16(a0 + a6);
+    int b2 = sat16(a4 + a2);
+    int b4 = sat16(a4 - a2);
+    int b6 = sat16(a0 - a6);
+    int a1 = sat16(-d[3] + d[5] - d[7] - (d[7] >> 1));
+    int a3 = sat16(d[1] + d[7] - d[3] - (d[3] >> 1));
+    int a5 = sat16(-d[1] + d[7] + d[5] + (d[5] >> 1));
+    int a7 = sat16(d[3] + d[5] + d[1] + (d[1] >> 1));
+    int b1 = sat16(a1 + (a7 >> 2));
+    int b7 = sat16(a7 - (a1 >> 2));
+    int b3 = sat16(a3 + (a5 >> 2));
+    int b5 = sat16((a3 >> 2) - a5);
     out[0 * out_step] = sat16(b0 + b7);
     out[1 * out_step] = sat16(b2 + b5);
     out[2 * out_step] = sat16(b4 + b3);
@@ -165,10 +166,10 @@ void luma_dc_transform(int dc[16], const uint8_t weight[16], int qp) {
 
 void chroma_dc_transform(int dc[4], const uint8_t weight[16], int qp) {
     int f[4];
-    f[0]      = dc[0] + dc[1] + dc[2] + dc[3];
-    f[1]      = dc[0] - dc[1] + dc[2] - dc[3];
-    f[2]      = dc[0] + dc[1] - dc[2] - dc[3];
-    f[3]      = dc[0] - dc[1] - dc[2] + dc[3];
+    f[0]      = sat16(dc[0] + dc[1] + dc[2] + dc[3]);
+    f[1]      = sat16(dc[0] - dc[1] + dc[2] - dc[3]);
+    f[2]      = sat16(dc[0] + dc[1] - dc[2] - dc[3]);
+    f[3]      = sat16(dc[0] - dc[1] - dc[2] + dc[3]);
     int scale = level_scale4x4(weight, qp % 6, 0);
     for (int k = 0; k < 4; ++k) dc[k] = sat16(((int64_t(f[k]) * scale) << (qp / 6)) >> 5);
 }

@@ -958,11 +958,11 @@ int main(int argc, char **argv) {
         }
     }
 
-    // In-range residuals must match the reference model; past the range the
-    // model saturates fewer intermediate values, which is reported only.
+    // Residuals must match the reference model, saturated ones included: both
+    // saturate at the points the architecture specification fixes.
     std::printf("model check: %d macroblocks agree in range, %d differ; %d with saturation, %d of them differ\n",
                 g_model.compared - g_model.mismatches, g_model.mismatches, g_model.range_mbs, g_model.range_differ);
-    bench.errors_ += g_model.mismatches;
+    bench.errors_ += g_model.mismatches + g_model.range_differ;
 
     top->final();
     delete top;

@@ -1,0 +1,44 @@
+# ============================================================================
+# unit.mk : ids_mbp unit test against the C++ reference model
+# ============================================================================
+
+MBP_DIR   := dv/tests/unit/mbp
+MBP_BUILD := $(BUILD)/unit/mbp
+MBP_SRC   := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv rtl/if/ids_wr_if.sv \
+             rtl/if/ids_slice_if.sv rtl/if/ids_mbsyn_if.sv rtl/if/ids_nbctx_if.sv \
+             rtl/if/ids_mbinfo_if.sv rtl/if/ids_dbfinfo_if.sv rtl/if/ids_mvpart_if.sv \
+             rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+             $(shell cat rtl/mbp/mbp.f) dv/checkers/ids_rd_if_chk.sv dv/checkers/ids_wr_if_chk.sv \
+             dv/checkers/ids_mbp_chk.sv dv/checkers/ids_mbp_bind.sv $(MBP_DIR)/ids_mbp_tb.sv
+MBP_CPP   := $(MBP_DIR)/tb_mbp.cpp $(MBP_DIR)/mbp_model.cpp
+
+.PHONY: test-mbp
+
+$(MBP_BUILD)/%/Vids_mbp_tb: $(MBP_SRC) $(MBP_CPP) $(MBP_DIR)/mbp_model.h
+	@mkdir -p $(MBP_BUILD)/$*
+	$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module ids_mbp_tb -GSMALL=$$([ $* = small ] && echo 1 || echo 0) \
+	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/$(MBP_DIR)" --build-jobs $(JOBS) \
+	  -Mdir $(MBP_BUILD)/$* $(MBP_SRC) $(addprefix $(CURDIR)/,$(MBP_CPP)) >$(MBP_BUILD)/$*.log 2>&1 \
+	  || (tail -30 $(MBP_BUILD)/$*.log; exit 1)
+
+test-mbp: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/small/Vids_mbp_tb
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=1 +pictures=60 +max_width=24
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=2 +pictures=60 +max_width=6 +reset=15
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=4 +pictures=48 +max_width=20 +mbaff=100
+	$(MBP_BUILD)/small/Vids_mbp_tb +seed=3 +pictures=48 +max_width=16 +mbaff=30 +reset=10
+
+TEST_TARGETS += test-mbp
+
+# Reference model traces of x264 streams. The small build keeps 16 columns
+# of neighbour line store, so its wider streams run as a test of their own.
+.PHONY: test-mbp-trace test-mbp-trace-small-wide
+
+test-mbp-trace: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/small/Vids_mbp_tb
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/trace_large all
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_BUILD)/trace_small narrow
+
+test-mbp-trace-small-wide: $(MBP_BUILD)/small/Vids_mbp_tb
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_BUILD)/trace_small_wide wide
+
+TEST_TARGETS += test-mbp-trace test-mbp-trace-small-wide

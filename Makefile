@@ -56,8 +56,11 @@ TEST_TARGETS :=
 -include dv/harness/harness.mk
 -include dv/streamgen/streamgen.mk
 
-test: $(TEST_TARGETS)
-	@echo "test: all targets passed ($(TEST_TARGETS))"
+# Targets run side by side, each with part of the cores
+TEST_PARALLEL ?= 3
+
+test:
+	@bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

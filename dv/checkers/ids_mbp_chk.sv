@@ -122,9 +122,10 @@ module ids_mbp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     itq_valid && itq_info.intra |-> itq_info.intra_mode[0] <= 4'd8);
 
+  // Marker records (no prediction, no concealment) carry no shape
   a_part_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_valid |-> (ref_part.w4 inside {3'd1, 3'd2, 3'd4}) && (ref_part.h4 inside {3'd1, 3'd2, 3'd4}) &&
+    ref_valid && ((ref_part.pred != 2'b00) || ref_part.conceal) |-> (ref_part.w4 inside {3'd1, 3'd2, 3'd4}) && (ref_part.h4 inside {3'd1, 3'd2, 3'd4}) &&
       (3'(ref_part.x4) + ref_part.w4 <= 3'd4) && (3'(ref_part.y4) + ref_part.h4 <= 3'd4));
 
   a_part_last :

@@ -36,6 +36,14 @@ module ids_mbp_out
   logic       parts_sent;
   logic [3:0] part_index;
   logic       done;
+  logic       last_bank;
+  logic       bank_seen;
+  logic       pre_sent;
+  logic       post_sent;
+  logic       need_pre;
+  logic       need_post;
+  logic       marker_pre;
+  logic       marker_post;
 
   // ==========================================================================
   // Partition merging
@@ -139,22 +147,21 @@ module ids_mbp_out
     logic [1:0] x4;
     logic [1:0] y4;
     logic [3:0] first;
-    {x4, y4}        = plan_list[part_index][9:6];
-    first           = blk_idx(x4, y4);
-    part_d          = '0;
-    part_d.mb_addr  = cur.info.mb_addr;
-    part_d.mb_x     = cur.info.mb_x;
-    part_d.mb_y     = cur.info.mb_y;
-    part_d.field    = cur.info.field;
-    part_d.bottom   = cur.info.bottom;
-    part_d.x4       = x4;
-    part_d.y4       = y4;
-    part_d.w4       = plan_list[part_index][5:3];
-    part_d.h4       = plan_list[part_index][2:0];
-    part_d.bank     = cur.ctx.bank;
-    part_d.conceal  = cur.grey;
-    part_d.mb_last  = (5'(part_index) + 1'b1 == plan_count);
-    part_d.pic_last = part_d.mb_last && cur.info.last;
+    {x4, y4}       = plan_list[part_index][9:6];
+    first          = blk_idx(x4, y4);
+    part_d         = '0;
+    part_d.mb_addr = cur.info.mb_addr;
+    part_d.mb_x    = cur.info.mb_x;
+    part_d.mb_y    = cur.info.mb_y;
+    part_d.field   = cur.info.field;
+    part_d.bottom  = cur.info.bottom;
+    part_d.x4      = x4;
+    part_d.y4      = y4;
+    part_d.w4      = plan_list[part_index][5:3];
+    part_d.h4      = plan_list[part_index][2:0];
+    part_d.bank    = cur.ctx.bank;
+    part_d.conceal = cur.grey || (cur.info.mb_class == MBC_CONCEAL);
+    part_d.mb_last = (5'(part_index) + 1'b1 == plan_count);
     for (int l = 0; l < 2; l++) begin
       part_d.pred[l]       = cur.pred[l][first[3:2]];
       part_d.ref_idx[l]    = motion[first].ref_idx[l];
@@ -162,6 +169,21 @@ module ids_mbp_out
       part_d.ref_parity[l] = cur.pred[l][first[3:2]] && cur.parity[l][first[3:2]];
       part_d.mv[l]         = motion[first].mv[l];
     end
+  end
+
+  // A marker carries no prediction. It tells ids_mci that the slice of its
+  // bank has ended, because a slice may end without any inter macroblock, and
+  // the last one of a picture carries pic_last.
+  mv_part_t marker_d;
+
+  always_comb begin
+    marker_d          = '0;
+    marker_d.mb_addr  = cur.info.mb_addr;
+    marker_d.mb_x     = cur.info.mb_x;
+    marker_d.mb_y     = cur.info.mb_y;
+    marker_d.mb_last  = 1'b1;
+    marker_d.bank     = marker_post ? cur.ctx.bank : last_bank;
+    marker_d.pic_last = marker_post;
   end
 
   always_comb begin
@@ -193,20 +215,35 @@ module ids_mbp_out
   // ==========================================================================
   // Output queues
   // ==========================================================================
-  logic itq_in_ready;
-  logic ipr_in_ready;
-  logic dbf_in_ready;
-  logic ref_in_ready;
-  logic mci_in_ready;
-  logic info_push;
-  logic dbf_push;
-  logic part_push;
+  logic     itq_in_ready;
+  logic     ipr_in_ready;
+  logic     dbf_in_ready;
+  logic     ref_in_ready;
+  logic     mci_in_ready;
+  logic     info_push;
+  logic     dbf_push;
+  logic     part_push;
+
+  mv_part_t part_out;
+  logic     parts_done;
+  logic     stream_push;
+
+  // Partition stream order: a marker for the previous bank, the partitions,
+  // then the end-of-picture marker.
+  assign need_pre = bank_seen && (cur.ctx.bank != last_bank);
+  assign need_post = cur.info.last;
+  assign marker_pre = need_pre && !pre_sent;
+  assign marker_post = !marker_pre && parts_sent && need_post && !post_sent;
+  assign part_out = (marker_pre || marker_post) ? marker_d : part_d;
 
   assign info_push = cur_valid && !info_sent && itq_in_ready && ipr_in_ready;
   assign dbf_push = cur_valid && !dbf_sent && dbf_in_ready;
-  assign part_push = cur_valid && plan_valid && !parts_sent && ref_in_ready && mci_in_ready;
-  assign done      = cur_valid && (info_sent || info_push) && (dbf_sent || dbf_push) &&
-      (parts_sent || (part_push && part_d.mb_last));
+  assign stream_push = cur_valid && ref_in_ready && mci_in_ready &&
+      (marker_pre || marker_post || (plan_valid && !parts_sent));
+  assign part_push = stream_push && !marker_pre && !marker_post;
+  assign parts_done = (parts_sent || (part_push && part_d.mb_last)) &&
+      (!need_post || post_sent || (stream_push && marker_post)) && !marker_pre;
+  assign done = cur_valid && (info_sent || info_push) && (dbf_sent || dbf_push) && parts_done;
   assign res_ready = !cur_valid || done;
 
   // The FIFO occupancy is not needed.
@@ -271,9 +308,9 @@ module ids_mbp_out
   ) u_ref_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (part_push),
+      .in_valid (stream_push),
       .in_ready (ref_in_ready),
-      .in_data  (part_d),
+      .in_data  (part_out),
       .out_valid(ref_part.valid),
       .out_ready(ref_part.ready),
       .out_data (ref_part.part),
@@ -289,9 +326,9 @@ module ids_mbp_out
   ) u_mci_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (part_push),
+      .in_valid (stream_push),
       .in_ready (mci_in_ready),
-      .in_data  (part_d),
+      .in_data  (part_out),
       .out_valid(mci_part.valid),
       .out_ready(mci_part.ready),
       .out_data (mci_part.part),
@@ -313,7 +350,17 @@ module ids_mbp_out
       plan_valid <= 1'b0;
       plan_list  <= '0;
       plan_count <= '0;
+      last_bank  <= 1'b0;
+      bank_seen  <= 1'b0;
+      pre_sent   <= 1'b0;
+      post_sent  <= 1'b0;
     end else begin
+      // Bank of the last macroblock sent, cleared at the end of the picture
+      if (done) begin
+        last_bank <= cur.ctx.bank;
+        bank_seen <= !cur.info.last;
+      end
+
       // The partition plan is registered a cycle after the macroblock arrives.
       if (cur_valid && !plan_valid) begin
         plan_list  <= part_list;
@@ -328,8 +375,12 @@ module ids_mbp_out
         dbf_sent   <= 1'b0;
         parts_sent <= !res.inter;
         part_index <= '0;
+        pre_sent   <= 1'b0;
+        post_sent  <= 1'b0;
       end else begin
         if (done) cur_valid <= 1'b0;
+        if (stream_push && marker_pre) pre_sent <= 1'b1;
+        if (stream_push && marker_post) post_sent <= 1'b1;
         if (info_push) info_sent <= 1'b1;
         if (dbf_push) dbf_sent <= 1'b1;
         if (part_push) begin

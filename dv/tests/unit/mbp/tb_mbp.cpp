@@ -425,10 +425,40 @@ std::vector<PartRec> expected_parts(const MbOut &o) {
       p.mv[l][1] = mm.mv[l][1];
     }
     p.bank = o.bank;
-    p.conceal = o.grey;
+    p.conceal = o.grey || o.conceal;
     p.mb_last = i + 1 == rs.size();
-    p.pic_last = p.mb_last && o.last;
+    p.pic_last = 0;
     out.push_back(p);
+  }
+  return out;
+}
+
+// A marker record (no prediction, no concealment) ends its bank's slice for
+// ids_mci: one ahead of the first macroblock of a new bank, one after the
+// last macroblock of the picture with pic_last set.
+PartRec marker_part(const MbOut &o, int bank, int pic_last) {
+  PartRec p;
+  memset(&p, 0, sizeof(p));
+  p.mb_addr = o.mb_addr;
+  p.mb_x = o.mb_x;
+  p.mb_y = o.mb_y;
+  p.bank = bank;
+  p.mb_last = 1;
+  p.pic_last = pic_last;
+  return p;
+}
+
+std::vector<PartRec> expected_stream(const std::vector<MbOut> &mbs) {
+  std::vector<PartRec> out;
+  bool seen = false;
+  int last_bank = 0;
+  for (auto &o : mbs) {
+    if (seen && o.bank != last_bank) out.push_back(marker_part(o, last_bank, 0));
+    if (o.inter)
+      for (auto &p : expected_parts(o)) out.push_back(p);
+    if (o.last) out.push_back(marker_part(o, o.bank, 1));
+    last_bank = o.bank;
+    seen = !o.last;
   }
   return out;
 }
@@ -1069,10 +1099,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     if (progress) idle = 0;
     else idle++;
     size_t expect_parts = 0;
-    if (ev >= evs.size()) {
-      for (auto &o : model.outputs())
-        if (o.inter) expect_parts += expected_parts(o).size();
-    }
+    if (ev >= evs.size()) expect_parts = expected_stream(model.outputs()).size();
     if (ev >= evs.size() && col_done && (int)itq.size() == pic_mbs && (int)ipr.size() == pic_mbs &&
         (int)dbf.size() == pic_mbs && refp.size() == expect_parts && mcip.size() == expect_parts)
       break;
@@ -1168,10 +1195,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
           for (int c = 0; c < 2; c++) expect(c ? "dbf mv y" : "dbf mv x", pic, i, o.mv[l][b][c], d.mv[l][b][c]);
     }
   }
-  std::vector<PartRec> parts;
-  for (auto &o : exp)
-    if (o.inter)
-      for (auto &p : expected_parts(o)) parts.push_back(p);
+  std::vector<PartRec> parts = expected_stream(exp);
   expect("partition count", pic, -1, (long)parts.size(), (long)refp.size());
   for (size_t i = 0; i < parts.size() && i < refp.size() && i < mcip.size(); i++) {
     checks++;

@@ -216,9 +216,16 @@ module ids_mbp
   // ==========================================================================
   // Errors
   // ==========================================================================
+  // ids_axi counts the error responses of every client, so the co-located
+  // ports do not report them a second time.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic col_err_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign col_err_seen = colw_err || colr_err;
+
   always_comb begin
     pic.mbp_err                  = ctl_err;
-    pic.mbp_err[ERR_AXI]         = colw_err || colr_err;
     pic.mbp_err[ERR_UNSUPPORTED] = unsupported;
   end
 

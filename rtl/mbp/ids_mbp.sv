@@ -95,6 +95,13 @@ module ids_mbp
   logic     eng_idle;
   err_vec_t ctl_err;
 
+  // A slice bank is released only once its last result has left the engine,
+  // so the slice end marker follows every partition of the slice.
+  logic     eng_drained;
+  logic     marker_valid;
+  logic     marker_bank;
+  logic     marker_last;
+
   ids_mbp_ctl u_ctl (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -108,9 +115,12 @@ module ids_mbp
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job          (job),
-      .eng_idle     (eng_idle),
+      .eng_idle     (eng_drained),
       .release_valid(release_valid),
       .release_bank (release_bank),
+      .marker_valid (marker_valid),
+      .marker_bank  (marker_bank),
+      .marker_last  (marker_last),
       .err          (ctl_err),
       .concealed_mbs(pic.concealed_mbs)
   );
@@ -161,19 +171,23 @@ module ids_mbp
   logic colr_err;
   logic [MB_ADDR_W:0] pic_mbs;
 
-  assign res_ready = out_ready && colw_ready;
+  assign res_ready   = out_ready && colw_ready;
+  assign eng_drained = eng_idle && !res_valid;
 
   ids_mbp_out u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .res_valid(res_valid && colw_ready),
-      .res_ready(out_ready),
-      .res      (res),
-      .itq_info (itq_info),
-      .ipr_info (ipr_info),
-      .dbf_info (dbf_info),
-      .ref_part (ref_part),
-      .mci_part (mci_part)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .res_valid   (res_valid && colw_ready),
+      .res_ready   (out_ready),
+      .res         (res),
+      .marker_valid(marker_valid),
+      .marker_bank (marker_bank),
+      .marker_last (marker_last),
+      .itq_info    (itq_info),
+      .ipr_info    (ipr_info),
+      .dbf_info    (dbf_info),
+      .ref_part    (ref_part),
+      .mci_part    (mci_part)
   );
 
   ids_mbp_colw u_colw (

@@ -27,6 +27,9 @@ module ids_mbp_ctl
     input  logic                        eng_idle,
     output logic                        release_valid,
     output logic                        release_bank,
+    output logic                        marker_valid,
+    output logic                        marker_bank,
+    output logic                        marker_last,
     output err_vec_t                    err,
     output logic        [  MB_ADDR_W:0] concealed_mbs
 );
@@ -195,10 +198,14 @@ module ids_mbp_ctl
       gap_end       <= '0;
       release_valid <= 1'b0;
       release_bank  <= 1'b0;
+      marker_valid  <= 1'b0;
+      marker_bank   <= 1'b0;
+      marker_last   <= 1'b0;
       err           <= '0;
       concealed_mbs <= '0;
     end else begin
       release_valid <= 1'b0;
+      marker_valid  <= 1'b0;
       err           <= '0;
 
       if (advance) begin
@@ -281,6 +288,9 @@ module ids_mbp_ctl
                 release_valid <= 1'b1;
                 release_bank  <= held_bank;
               end
+              marker_valid <= held || (tok.kind == SYN_PIC_END);
+              marker_bank  <= held_bank;
+              marker_last  <= (tok.kind == SYN_PIC_END);
               if (tok.kind == SYN_PIC_END) begin
                 held  <= 1'b0;
                 state <= ST_DONE;

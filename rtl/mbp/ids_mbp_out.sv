@@ -11,6 +11,9 @@ module ids_mbp_out
     input  logic              res_valid,
     output logic              res_ready,
     input  res_t              res,
+    input  logic              marker_valid,
+    input  logic              marker_bank,
+    input  logic              marker_last,
            ids_mbinfo_if.src  itq_info,
            ids_mbinfo_if.src  ipr_info,
            ids_dbfinfo_if.src dbf_info,
@@ -36,14 +39,6 @@ module ids_mbp_out
   logic       parts_sent;
   logic [3:0] part_index;
   logic       done;
-  logic       last_bank;
-  logic       bank_seen;
-  logic       pre_sent;
-  logic       post_sent;
-  logic       need_pre;
-  logic       need_post;
-  logic       marker_pre;
-  logic       marker_post;
 
   // ==========================================================================
   // Partition merging
@@ -171,19 +166,20 @@ module ids_mbp_out
     end
   end
 
-  // A marker carries no prediction. It tells ids_mci that the slice of its
-  // bank has ended, because a slice may end without any inter macroblock, and
-  // the last one of a picture carries pic_last.
+  // A marker carries no prediction. ids_mbp sends one when it releases a
+  // slice bank, after every partition of that slice, so ids_mci releases the
+  // bank even when the slice held no inter macroblock. The one at the end of
+  // the picture carries pic_last.
+  logic     mk_pending;
+  logic     mk_bank;
+  logic     mk_last;
   mv_part_t marker_d;
 
   always_comb begin
     marker_d          = '0;
-    marker_d.mb_addr  = cur.info.mb_addr;
-    marker_d.mb_x     = cur.info.mb_x;
-    marker_d.mb_y     = cur.info.mb_y;
     marker_d.mb_last  = 1'b1;
-    marker_d.bank     = marker_post ? cur.ctx.bank : last_bank;
-    marker_d.pic_last = marker_post;
+    marker_d.bank     = mk_bank;
+    marker_d.pic_last = mk_last;
   end
 
   always_comb begin
@@ -225,26 +221,19 @@ module ids_mbp_out
   logic     part_push;
 
   mv_part_t part_out;
-  logic     parts_done;
+  logic     marker_push;
   logic     stream_push;
 
-  // Partition stream order: a marker for the previous bank, the partitions,
-  // then the end-of-picture marker.
-  assign need_pre = bank_seen && (cur.ctx.bank != last_bank);
-  assign need_post = cur.info.last;
-  assign marker_pre = need_pre && !pre_sent;
-  assign marker_post = !marker_pre && parts_sent && need_post && !post_sent;
-  assign part_out = (marker_pre || marker_post) ? marker_d : part_d;
+  assign marker_push = mk_pending && !cur_valid && ref_in_ready && mci_in_ready;
+  assign part_out = marker_push ? marker_d : part_d;
 
   assign info_push = cur_valid && !info_sent && itq_in_ready && ipr_in_ready;
   assign dbf_push = cur_valid && !dbf_sent && dbf_in_ready;
-  assign stream_push = cur_valid && ref_in_ready && mci_in_ready &&
-      (marker_pre || marker_post || (plan_valid && !parts_sent));
-  assign part_push = stream_push && !marker_pre && !marker_post;
-  assign parts_done = (parts_sent || (part_push && part_d.mb_last)) &&
-      (!need_post || post_sent || (stream_push && marker_post)) && !marker_pre;
-  assign done = cur_valid && (info_sent || info_push) && (dbf_sent || dbf_push) && parts_done;
-  assign res_ready = !cur_valid || done;
+  assign part_push = cur_valid && plan_valid && !parts_sent && ref_in_ready && mci_in_ready;
+  assign stream_push = part_push || marker_push;
+  assign done      = cur_valid && (info_sent || info_push) && (dbf_sent || dbf_push) &&
+      (parts_sent || (part_push && part_d.mb_last));
+  assign res_ready = (!cur_valid || done) && !mk_pending;
 
   // The FIFO occupancy is not needed.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -350,15 +339,17 @@ module ids_mbp_out
       plan_valid <= 1'b0;
       plan_list  <= '0;
       plan_count <= '0;
-      last_bank  <= 1'b0;
-      bank_seen  <= 1'b0;
-      pre_sent   <= 1'b0;
-      post_sent  <= 1'b0;
+      mk_pending <= 1'b0;
+      mk_bank    <= 1'b0;
+      mk_last    <= 1'b0;
     end else begin
-      // Bank of the last macroblock sent, cleared at the end of the picture
-      if (done) begin
-        last_bank <= cur.ctx.bank;
-        bank_seen <= !cur.info.last;
+      // Slice end marker, sent once the macroblock in hand is out
+      if (marker_valid) begin
+        mk_pending <= 1'b1;
+        mk_bank    <= marker_bank;
+        mk_last    <= marker_last;
+      end else if (marker_push) begin
+        mk_pending <= 1'b0;
       end
 
       // The partition plan is registered a cycle after the macroblock arrives.
@@ -375,12 +366,8 @@ module ids_mbp_out
         dbf_sent   <= 1'b0;
         parts_sent <= !res.inter;
         part_index <= '0;
-        pre_sent   <= 1'b0;
-        post_sent  <= 1'b0;
       end else begin
         if (done) cur_valid <= 1'b0;
-        if (stream_push && marker_pre) pre_sent <= 1'b1;
-        if (stream_push && marker_post) post_sent <= 1'b1;
         if (info_push) info_sent <= 1'b1;
         if (dbf_push) dbf_sent <= 1'b1;
         if (part_push) begin

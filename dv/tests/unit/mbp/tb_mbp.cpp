@@ -433,33 +433,16 @@ std::vector<PartRec> expected_parts(const MbOut &o) {
   return out;
 }
 
-// A marker record (no prediction, no concealment) ends its bank's slice for
-// ids_mci: one ahead of the first macroblock of a new bank, one after the
-// last macroblock of the picture with pic_last set.
-PartRec marker_part(const MbOut &o, int bank, int pic_last) {
-  PartRec p;
-  memset(&p, 0, sizeof(p));
-  p.mb_addr = o.mb_addr;
-  p.mb_x = o.mb_x;
-  p.mb_y = o.mb_y;
-  p.bank = bank;
-  p.mb_last = 1;
-  p.pic_last = pic_last;
-  return p;
-}
+// A marker record (no prediction, no concealment) ends a slice bank for
+// ids_mci. ids_mbp sends one as it releases each slice, the last of the
+// picture with pic_last set.
+bool is_marker(const PartRec &p) { return p.pred[0] == 0 && p.pred[1] == 0 && !p.conceal; }
 
-std::vector<PartRec> expected_stream(const std::vector<MbOut> &mbs) {
+std::vector<PartRec> expected_parts_all(const std::vector<MbOut> &mbs) {
   std::vector<PartRec> out;
-  bool seen = false;
-  int last_bank = 0;
-  for (auto &o : mbs) {
-    if (seen && o.bank != last_bank) out.push_back(marker_part(o, last_bank, 0));
+  for (auto &o : mbs)
     if (o.inter)
       for (auto &p : expected_parts(o)) out.push_back(p);
-    if (o.last) out.push_back(marker_part(o, o.bank, 1));
-    last_bank = o.bank;
-    seen = !o.last;
-  }
   return out;
 }
 
@@ -1099,7 +1082,8 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     if (progress) idle = 0;
     else idle++;
     size_t expect_parts = 0;
-    if (ev >= evs.size()) expect_parts = expected_stream(model.outputs()).size();
+    if (ev >= evs.size())
+      expect_parts = expected_parts_all(model.outputs()).size() + std::max<size_t>(plan.slices.size(), 1);
     if (ev >= evs.size() && col_done && (int)itq.size() == pic_mbs && (int)ipr.size() == pic_mbs &&
         (int)dbf.size() == pic_mbs && refp.size() == expect_parts && mcip.size() == expect_parts)
       break;
@@ -1195,13 +1179,27 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
           for (int c = 0; c < 2; c++) expect(c ? "dbf mv y" : "dbf mv x", pic, i, o.mv[l][b][c], d.mv[l][b][c]);
     }
   }
-  std::vector<PartRec> parts = expected_stream(exp);
-  expect("partition count", pic, -1, (long)parts.size(), (long)refp.size());
-  for (size_t i = 0; i < parts.size() && i < refp.size() && i < mcip.size(); i++) {
-    checks++;
-    if (!(parts[i] == refp[i])) fail("ref partition", pic, parts[i].mb_addr, (long)i, -1);
-    if (!(refp[i] == mcip[i])) fail("mci partition differs from ref", pic, parts[i].mb_addr, (long)i, -1);
+  std::vector<PartRec> parts = expected_parts_all(exp);
+  std::vector<PartRec> got, got_mci, markers;
+  for (size_t i = 0; i < refp.size(); i++) {
+    if (is_marker(refp[i])) markers.push_back(refp[i]);
+    else got.push_back(refp[i]);
+    if (i < mcip.size() && !(refp[i] == mcip[i])) fail("mci partition differs from ref", pic, refp[i].mb_addr, (long)i, -1);
   }
+  expect("partition count", pic, -1, (long)parts.size(), (long)got.size());
+  for (size_t i = 0; i < parts.size() && i < got.size(); i++) {
+    checks++;
+    if (!(parts[i] == got[i])) fail("ref partition", pic, parts[i].mb_addr, (long)i, -1);
+  }
+  size_t want_markers = std::max<size_t>(plan.slices.size(), 1);
+  expect("slice markers", pic, -1, (long)want_markers, (long)markers.size());
+  for (size_t j = 0; j < markers.size() && j < want_markers; j++) {
+    checks++;
+    int bank = plan.slices.empty() ? 0 : plan.slices[std::min(j, plan.slices.size() - 1)].hdr.bank;
+    expect("marker bank", pic, (long)j, bank, markers[j].bank);
+    expect("marker pic_last", pic, (long)j, j + 1 == want_markers, markers[j].pic_last);
+  }
+  if (!refp.empty() && !is_marker(refp.back())) fail("picture ends without a marker", pic, -1, 0, 0);
 
   // Co-located records in memory
   const std::vector<ColRec> &recs = model.records();

@@ -86,6 +86,7 @@ module ids_cavlc
   ids_cavlc_mb u_mb (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .pic_start           (pic.start),
       .width_mbs           (pic.params.width_mbs),
       .height_mbs          (pic.params.height_mbs),
       .transform_8x8_mode  (pic.params.transform_8x8_mode),

@@ -8,6 +8,7 @@ module ids_cavlc_mb
 (
     input logic            clk,
     input logic            rst_n,
+    input logic            pic_start,
     input logic [MB_X_W:0] width_mbs,
     input logic [MB_Y_W:0] height_mbs,
     input logic            transform_8x8_mode,
@@ -516,7 +517,13 @@ module ids_cavlc_mb
 
         S_SLICE_START: if (push_start) state_q <= S_LOOP;
 
-        S_LOOP: state_q <= i_slice ? S_MB_START : S_SKIP_RUN;
+        // A slice that starts at or before a macroblock already decoded is
+        // not parsed. ids_mbp drops and flags it, and no residual slot is
+        // committed for macroblocks it would discard.
+        S_LOOP: begin
+          if ((MB_ADDR_W + 1)'(slice_hdr.first_mb) < pic_next_q) state_q <= S_CLOSE;
+          else state_q <= i_slice ? S_MB_START : S_SKIP_RUN;
+        end
 
         S_SKIP_RUN: if (take) state_q <= (ue.value != '0) ? S_SKIP : S_MB_START;
 
@@ -641,6 +648,17 @@ module ids_cavlc_mb
         default: state_q <= S_IDLE;
       endcase
     end
+  end
+
+  // ==========================================================================
+  // First macroblock address not decoded in the picture
+  // ==========================================================================
+  logic [MB_ADDR_W:0] pic_next_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pic_next_q <= '0;
+    else if (pic_start) pic_next_q <= '0;
+    else if (state_q == S_DONE && curr_q > pic_next_q) pic_next_q <= curr_q;
   end
 
   // ==========================================================================

@@ -174,8 +174,12 @@ public:
         std::vector<size_t> done_pos;
         std::vector<uint32_t> done_err;
 
+        // Each call is a picture of its own
         top_->bits_start   = 0;
         top_->bits_pic_end = 0;
+        top_->pic_start    = 1;
+        tick();
+        top_->pic_start    = 0;
         const uint64_t guard_max = std::getenv("TB_GUARD") ? std::strtoull(std::getenv("TB_GUARD"), nullptr, 10) : 4000000;
         for (uint64_t guard = 0; guard < guard_max; ++guard) {
             Job *job = job_idx < jobs.size() ? &jobs[job_idx] : nullptr;
@@ -499,8 +503,9 @@ int main(int argc, char **argv) {
         bench.slot_pct_   = n % 3 == 0 ? 100 : rnd(30, 100);
         bench.nb_latency_ = rnd(1, 4);
         pending.push_back(j);
-        // Pictures of one to three slices
-        if (pending.size() >= size_t(1 + n % 3) || n + 1 == random_slices) {
+        // One random slice per picture: the slices are unrelated, and a slice
+        // that starts at or before a decoded macroblock is not parsed.
+        if (!pending.empty()) {
             bench.play(pending, n % 5 == 0);
             pending.clear();
         }

@@ -20,6 +20,7 @@ module tb_cavlc_top
     input logic [          4:0] num_ref_l1_minus1,
 
     // Bit window
+    input  logic            pic_start,
     input  logic            bits_start,
     input  logic            bits_valid,
     input  logic     [63:0] bits_window,
@@ -96,7 +97,7 @@ module tb_cavlc_top
   ids_coef_if coef ();
 
   always_comb begin
-    pic.start                       = 1'b0;
+    pic.start                       = pic_start;
     pic.active                      = 1'b1;
     pic.params                      = '0;
     pic.params.width_mbs            = width_mbs;

@@ -1,0 +1,28 @@
+# ============================================================================
+# mutants.mk : mutation check of the enabled units
+# ============================================================================
+
+# Units whose own tests pass, each with its share of the table
+MUTANT_UNITS    ?= cmd bsr cavlc mbp itq ref mci ipr dbf axi
+MUTANT_TABLE    := dv/mutants/mutants.tsv
+MUTANT_RESULTS  := $(BUILD)/mutants/results.tsv
+MUTANT_PARALLEL ?= $(JOBS)
+MUTANT_TIMEOUT  ?= 600
+
+.PHONY: mutants
+
+# Killed mutants pass. A survivor fails unless its row carries a waiver.
+mutants:
+	@BUILD=$(BUILD) MUTANT_PARALLEL=$(MUTANT_PARALLEL) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  dv/mutants/run.sh --units "$(MUTANT_UNITS)"
+	@awk -F'\t' ' \
+	  NR == FNR { if ($$1 ~ /^M/ && $$10 != "-" && $$10 != "") { waiver[$$1] = $$10; waivers++ } next } \
+	  $$1 ~ /^base-/ { if ($$3 != "passed") { print $$1 ": unmutated test " $$3; broken++ } next } \
+	  $$3 == "killed" { passed++; next } \
+	  $$3 == "survived" && ($$1 in waiver) { waived++; print $$1 ": survived, waived (" waiver[$$1] ")"; next } \
+	  { failed++; print $$1 " (" $$2 "): " $$3 } \
+	  END { \
+	    if (waivers > 2) { print waivers " waivers in the table, at most 2 allowed"; broken++ } \
+	    printf "mutants: %d passed, %d failed, %d waived\n", passed, failed, waived; \
+	    exit (failed + broken > 0) \
+	  }' $(MUTANT_TABLE) $(MUTANT_RESULTS)

@@ -1,0 +1,640 @@
+==========================================
+Idstein-AVCD Top-Level Verification
+==========================================
+
+1. Design
+=========
+
+The block is verified at its flat ports by a C++ testbench on Verilator that
+plays the host driver. The testbench parses the stream's parameter sets and
+first slice headers itself, manages the DPB, builds descriptors, parameter
+blocks and DPB tables in memory, and serves the AXI port from a memory model
+that checks every transaction. Every output frame is compared byte for byte
+with ffmpeg's decode of the same stream. The testbench is written from the
+Idstein-AVCD Interface Specification and ITU-T H.264 only. It reads no RTL
+other than the port list of ``ids_top``.
+
+Streams are made at test time by ffmpeg's libx264 encoder from lavfi sources.
+Nothing the encoder produces is committed. Inputs the project writes itself
+(the custom scaling matrix file) are kept in ``dv/tests/cases``. The full set
+also decodes the project-made streams of the stream generator, with the golden
+output that the generator's own check produced: ffmpeg's decode for conforming
+streams and the reference model's decode for damaged ones.
+
+The parts of the testbench are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Function
+   * - ``dv/harness/ids_syntax.cpp``
+     - Annex B split, emulation prevention removal, SPS with VUI, PPS,
+       slice header as far as dec_ref_pic_marking, scaling list fall-back
+   * - ``dv/harness/ids_dpb.cpp``
+     - POC of all three types, marking (sliding window, MMCO 1 to 6,
+       long-term), storage and bumping
+   * - ``dv/harness/ids_memory.cpp``
+     - AXI4 memory model, latency, backpressure, reordering, error
+       injection and protocol checks
+   * - ``dv/harness/ids_bench.cpp``
+     - clocking, APB driver, port checks during and after reset
+   * - ``dv/harness/ids_host.cpp``
+     - buffer allocation, memory images, queue, interrupt service
+   * - ``dv/harness/ids_host_checks.cpp``
+     - address rules, status record, write coverage, frame comparison,
+       counters, measurements
+   * - ``dv/harness/ids_host_scenarios.cpp``
+     - rejection, descriptor errors, hardware and soft reset runs
+   * - ``dv/harness/ids_host_registers.cpp``
+     - APB register rules and queue refusals
+   * - ``dv/tests/run_top.sh``
+     - stream and golden generation, parallel runs, verdicts
+   * - ``dv/tests/top_tests.txt``
+     - the test list
+
+2. Host driver
+==============
+
+2.1 Parsing
+-----------
+
+The testbench splits the Annex B stream into NAL units and groups the slices
+of each picture. A picture starts at a slice whose first_mb_in_slice is zero.
+The byte stream given to the block holds the picture's slice NAL units in
+Annex B form, copied to a random byte offset so that STREAM_ADDR is not
+aligned. SPS and PPS are parsed when they arrive, the VUI as far as
+max_dec_frame_buffering. Scaling lists are resolved with the fall-back rules of
+ITU-T H.264, Table 7-2 (rule A when the SPS sends no matrix, rule B
+otherwise), mapped to raster order with the frame zig-zag scan, and written to
+the parameter block.
+
+2.2 DPB and output order
+------------------------
+
+The DPB follows ITU-T H.264, clauses 8.2.1 and 8.2.5, and the output order
+follows the bumping process of Annex C.4.5.3. The DPB size is
+max_dec_frame_buffering when the VUI sends it, else the level limit of
+Table A-1. A non-reference picture is output directly as soon as its POC
+precedes every picture waiting for output, and this is checked again after
+every bump, as the reference decoder does. Gaps in frame_num are reported as a
+failure of the host, not handled.
+
+Each descriptor's DPB table shows the DPB before the current picture is
+marked. A picture keeps its slot until it leaves the DPB, and the lowest free
+slot is given to a new picture. The current slot's VALID bit is set at random,
+which the interface allows.
+
+2.3 Buffers
+-----------
+
+Frame buffers are NV12 with a luma plane of PITCH x 16 x HEIGHT_MBS bytes and a
+chroma plane of half that size. PITCH is the width rounded up to 64 bytes, or,
+with ``--pitch pow2``, the next power of two. Luma and chroma bases are 64-byte
+aligned, motion buffers 256-byte aligned, and each allocation is preceded by a
+random gap, so that a stray access falls outside every buffer. All addresses
+lie above 4 GB. New buffers are filled with random bytes before use.
+
+The pool holds the DPB size plus one, plus the queue depth. A buffer returns to
+the pool when its picture has left the DPB, has been compared, and no queued
+picture lists it. By default the most recently freed buffer is reused first,
+so a freed reference buffer is rewritten by the next picture (design review
+finding 3). ``--fifo-buffers`` reuses the longest-free buffer instead.
+
+2.4 Queue and interrupt
+-----------------------
+
+The testbench keeps up to ``--queue`` descriptors (1 to 4) in the ring. It can
+fill the ring ahead because it marks each picture from its own parse of the
+first slice header. Parameter blocks, DPB tables, status records and stream
+areas belong to ring entries. On each interrupt the testbench reads and clears
+IRQ_STATUS, reads QUEUE_HEAD and completes every picture the head has passed.
+
+2.5 Status record
+-----------------
+
+The status record of each picture is compared word by word with the
+testbench's own values. The words and their expected values are listed below.
+The record area is filled with 0xEE before the descriptor is queued, so an
+unwritten word fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Word
+     - Expected
+   * - RESULT
+     - DONE, or DONE, REJECTED and ERROR for a rejected picture
+   * - ERR_FLAGS
+     - zero, or REJECT (and AXI after a read error) for a rejected picture
+   * - REJECT_REASON
+     - zero, or every failed check of the rejection case
+   * - TAG
+     - the descriptor's TAG
+   * - POC_TOP, POC_BOTTOM
+     - the testbench's POC, before any MMCO 5 adjustment
+   * - PIC_INFO
+     - frame_num, nal_ref_idc and IdrPicFlag of the first slice header
+   * - MARKING and MMCO entries
+     - the parsed dec_ref_pic_marking, up to 12 operations
+   * - SLICE_COUNT
+     - the number of slices of the picture
+   * - CONCEALED
+     - zero
+   * - CYCLES
+     - not zero
+   * - reserved words
+     - zero
+
+At the end of a run PIC_COUNT, MB_COUNT and every ERR_COUNT are compared with
+the testbench's counts, STATUS must read idle and empty, QUEUE_HEAD must equal
+QUEUE_TAIL, no AXI transaction may be outstanding and ``irq`` must be low.
+
+3. Memory model
+===============
+
+3.1 Timing
+----------
+
+The memory model serves reads and writes from a sparse 40-bit memory. Its
+timing modes are listed below. All random choices come from the seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Behaviour
+   * - random (default)
+     - latency 20 to 300 cycles per burst, AWREADY, WREADY and ARREADY high
+       in 70% of cycles, RVALID and BVALID offered in 85% of cycles, responses
+       out of order across IDs and in order within an ID
+   * - ``--latency fixed``
+     - latency 200 cycles, every ready high, no gap between beats, used for
+       the cycle and bandwidth targets
+   * - ``--in-order``
+     - responses in issue order
+
+Error responses are injected by address range: a read or write burst that
+touches the range gets SLVERR or DECERR, with zero data, and its write data is
+dropped.
+
+3.2 Checks
+----------
+
+Every transaction is checked against the rules of the Interface
+Specification. A violation fails the test and is reported with the cycle,
+channel, ID and address. The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Check
+     - Rule
+   * - INCR, 16-byte beats, 1, 2, 4, 8 or 16 beats, address a multiple of the
+       burst length, no 4 KB crossing
+     - Interface Specification, section 8.1
+   * - lock, cache, prot and qos fixed at 0, 0011, 000 and 0
+     - section 2
+   * - one outstanding transaction per ID, write-back IDs 0x08 to 0x0F in
+       turn with at most 16 bursts outstanding
+     - section 8.2
+   * - at most 32 (large) or 8 (small) reads outstanding
+     - section 8.3
+   * - RREADY and BREADY high in every cycle out of reset
+     - section 8.4
+   * - AW and AR payload stable until accepted, W beats stable, no WVALID gap
+       inside a burst, WLAST on the last beat of its AW
+     - section 8.4 and the AXI4 protocol
+   * - no VALID and no ready during reset, no new AR or AW after a soft reset
+       request
+     - sections 3.1 and 3.2
+   * - set-up reads inside the queued descriptors, parameter blocks (0x000 to
+       0x11F, POC table) and DPB tables, none for a picture whose addresses
+       or slot fail the set-up checks
+     - sections 5.2 and 8.1
+   * - byte stream reads overlapping the current picture's stream, none for a
+       rejected picture
+     - sections 5.3 and 8.1
+   * - reference fills of 4 or 8 beats inside the luma or chroma buffer of a
+       slot listed as a reference, co-located reads inside a reference
+       slot's motion buffer
+     - sections 6.3 and 8.1, requirements invariant 3
+   * - writes only to the current slot's frame and motion buffers, the status
+       record and (small build) the spill region, none to the frame or motion
+       buffers of a rejected picture
+     - sections 5.3 and 10.2
+   * - every write beat with all strobes set, except write-back beats beyond
+       the width, whose strobes are zero
+     - section 8.1
+   * - every 16-byte segment of the width written exactly once per picture,
+       every motion record beat written exactly once
+     - section 6.6 and 6.5
+   * - the status record AW issued only after every frame and motion write
+       has its B response, QUEUE_HEAD passing a picture only after its
+       status record's B response
+     - sections 4.6 and 9
+
+The picture whose writes are allowed is the oldest queued picture whose status
+record has not received its B response, because pictures are decoded one at a
+time in queue order.
+
+4. Resets
+=========
+
+Every run starts with a hardware reset of ten cycles from random initial state
+(Verilator's random reset of every register), with the first APB transfer
+(a read of ID) in the first cycle after ``rst_n`` rises. BUILD, STATUS,
+QUEUE_HEAD, QUEUE_TAIL, CTRL and IRQ_STATUS are then compared with their reset
+values.
+
+The reset scenarios decode a stream and fire the reset in a chosen picture
+after a number of write-back beats (``--reset-beats``) or cycles
+(``--reset-cycles``), whichever comes first. The state of the port at that
+moment (reads outstanding, a write burst open, pixels written) is recorded as
+cover points.
+
+* ``reset-hard`` holds ``rst_n`` low for eight cycles and resets the memory
+  model with it, which abandons every transaction. The first APB transfer
+  falls in the first cycle after ``rst_n`` rises.
+* ``reset-soft`` writes CTRL.SOFT_RESET with the memory model running. It
+  checks that STATUS.SOFT_RESET reads set in the cycle after the write, that
+  no new AR or AW appears, and, when STATUS.SOFT_RESET clears, that nothing is
+  outstanding, SOFT_RESET_DONE is set, the queue is empty and CTRL, IRQ_ENABLE,
+  QUEUE_BASE and DESC_ERROR hold their specified values. STATUS is polled with
+  back-to-back transfers, so either the setup or the access phase of a
+  transfer falls in the first cycle after the soft reset ends.
+
+After either reset the testbench starts over with new buffers and decodes the
+whole stream, compared frame by frame.
+
+Two readings of the specification are built into these checks. A synchronous
+reset takes effect at the first clock edge, so port values are checked from
+the second cycle of reset. Reset ends at the first edge that samples ``rst_n``
+high, so the rule that RREADY and BREADY are high applies from the cycle after
+that edge.
+
+5. Comparison and measurements
+==============================
+
+The golden output is ffmpeg's decode of the stream in yuv420p. Frames are
+compared in output order over the cropped area. A mismatch is reported with the
+output frame, the picture in decode order, its type and POC, the number of
+macroblocks that differ and, for the first four, the macroblock, plane,
+position, expected and actual value.
+
+The bound checker modules are compiled in with assertions on. A failing
+assertion stops the simulation, and the run fails with the assertion's message
+and the picture in flight.
+
+A cycle watchdog fails a picture that takes more than 20,000 cycles plus
+``--mb-limit`` (4,000) cycles per macroblock, and a hang with no AXI transfer
+and no interrupt for ``--hang`` (100,000) cycles.
+
+Each run reports the measurements listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measurement
+     - Definition
+   * - cycles per macroblock
+     - cycles from the first doorbell to the last status write, over all
+       macroblocks, and per picture type from the cycle a picture becomes the
+       oldest open picture to its status write
+   * - reference bytes per inter macroblock
+     - read beats on IDs 0x20 to 0x3F in P and B pictures times 16, divided
+       by the inter macroblocks that ffmpeg's ``-debug mb_type`` log shows in
+       those pictures
+   * - read occupancy
+     - outstanding reads, mean over all cycles and peak
+
+The targets of requirement 5 are checked on runs with ``--latency fixed``.
+``--target-cycles`` and ``--target-ref-bytes`` fail a complete run whose
+average is above the target, and a run that does not complete fails because
+its figures cannot be measured. The throughput set is ``perf-large-qp22`` to
+``perf-small-qp30``. The CABAC figure of 1.5 bins per cycle cannot be seen at
+the ports and is left to the CABAC unit test. ``perf-qp22-i`` reports the
+cycles per macroblock of QP 22 I pictures beside it.
+
+6. Test plan
+============
+
+6.1 Targets
+-----------
+
+The make targets are listed below. Each runs the selected tests in parallel on
+``JOBS`` cores and ends with the line ``N passed, N failed, N xfail, N xpass``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Tests
+   * - ``make test-top``
+     - the default set, part of ``make test``
+   * - ``make test-top-full``
+     - the default set and the longer full set
+   * - ``make test-top-later``
+     - CABAC, B pictures, weighted prediction, MBAFF and the throughput set
+
+One test is run with ``dv/tests/run_top.sh --set default,full,later --only
+NAME``.
+
+6.2 Requirement labels
+----------------------
+
+The requirements and findings that the tests cover are named as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Label
+     - Meaning
+   * - R1 to R7
+     - the customer requirements by priority: toolset, units, interfaces,
+       builds, targets, bad input, flow
+   * - Acc
+     - the acceptance paragraph (host driver, memory model, resets, streams,
+       byte-for-byte comparison)
+   * - Inv3
+     - the invariant that every reference read lands inside a DPB entry's
+       buffer
+   * - Rst
+     - the requirement to test each reset alone, in mid-traffic, with an
+       access in the first cycle after it
+   * - F1 to F14, S1 to S5
+     - the findings of the design review
+
+6.3 Tests
+---------
+
+The tests are listed below. Unless stated, a test runs on the large build with
+random latency and backpressure and one descriptor queued. Every decode test
+also runs every check of section 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 10 28
+
+   * - Test
+     - Covers
+     - Set
+     - Requirement, finding
+   * - ``host-bpyramid``, ``host-mbaff``
+     - the testbench's own DPB and output order on a B-pyramid stream with
+       MMCO 1 and an MBAFF stream, against ffmpeg's frame count, without
+       simulation
+     - default
+     - Acc
+   * - ``i64-cavlc``, ``i64-cavlc-small``
+     - CAVLC I pictures, 64x64, both builds
+     - default
+     - R1, R4
+   * - ``ippp-ref1``, ``ippp-ref3``
+     - CAVLC IPPP with one and three references, every partition size
+       (small build)
+     - default
+     - R1, Inv3
+   * - ``slices``
+     - four slices per picture
+     - default
+     - R1
+   * - ``t8x8-off``, ``t8x8-on``
+     - 8x8 transform and intra 8x8 off and on
+     - default
+     - R1
+   * - ``cqm-jvt``, ``cqm-custom``
+     - default (JVT) and custom scaling matrices in the PPS, fall-back rule A
+       for the lists x264 leaves out, Cb and Cr lists that differ from luma
+     - default
+     - R1
+   * - ``cip``
+     - constrained intra prediction
+     - default
+     - R1
+   * - ``deblock-offset``, ``deblock-off``
+     - slice alpha and beta offsets, disable_deblocking_filter_idc 1
+     - default
+     - R1
+   * - ``motion-edge``
+     - a fast-scrolling source with a 64-pixel search range, vectors past
+       the picture edge
+     - default
+     - corner cases, Inv3
+   * - ``wide-3840``, ``narrow-256``
+     - full-width line stores (3840x32, large) and a narrow picture on the
+       small build
+     - default
+     - R4, Acc
+   * - ``pow2-large``, ``pow2-small``
+     - a 256-byte pitch for a 176-pixel picture, partial write-back strobes
+     - default
+     - F10, R4
+   * - ``rotate-long``
+     - 30 pictures at 64x64 with one reference, most recently freed buffer
+       reused first, IDR every 12 pictures
+     - default
+     - F3
+   * - ``queue4``
+     - four descriptors queued
+     - default
+     - F11
+   * - ``reset-hard``, ``reset-soft``
+     - each reset in the middle of picture 1 with reads and writes
+       outstanding, then a clean decode
+     - default
+     - Rst, F7, Acc
+   * - ``reject``, ``reject-small``
+     - every set-up check of the Interface Specification, section 5.2, alone
+       and two together, error responses on the parameter block and DPB
+       table, a descriptor read error and a misaligned status address with
+       recovery through DESC_ERROR, four rejected descriptors queued,
+       PIC_COUNT, ERR_COUNT5 and ERR_COUNT6, no write landing
+     - default
+     - F6, R3
+   * - ``axi-write-error``
+     - SLVERR on one co-located write of picture 2 of a P-only stream, whose
+       records no later picture reads: the picture completes with RESULT
+       ERROR and ERR_FLAGS AXI, ERR_COUNT5 counts the response, every frame
+       still matches
+     - default
+     - R6, F6
+   * - ``registers``
+     - unmapped offsets with PSLVERR, PADDR[1:0] ignored, read-only
+       registers, byte strobes and PSTRB zero, reserved bits, CTRL.ENABLE
+       clear with four entries queued, refused QUEUE_TAIL and QUEUE_BASE
+       writes, IRQ_ENABLE masking and the one-cycle irq delay, W1C, counter
+       clearing
+     - default
+     - R3
+   * - ``reject-decode``
+     - the rejection run followed by a clean decode
+     - default
+     - F6
+   * - ``reset-hard-small``, ``reset-soft-small``
+     - both resets on the small build in picture 2
+     - full
+     - Rst, F7
+   * - ``rotate-long3``, ``rotate-fifo``
+     - 120 pictures with three references, and reuse of the longest-free
+       buffer on the small build
+     - full
+     - F3
+   * - ``queue4-small``
+     - four descriptors queued, two slices, responses in order
+     - full
+     - F11
+   * - ``size-80x48``, ``size-crop``, ``size-1920``, ``size-2048-small``,
+       ``size-4096``, ``pow2-wide``
+     - sizes from 80x48 to the width limit of each build, frame cropping,
+       a 2048-byte pitch
+     - full
+     - R4, F10
+   * - ``lowqp``, ``highqp``
+     - QP 4 and QP 51
+     - full
+     - R1
+   * - ``refs16``
+     - sixteen reference frames, every DPB slot in use
+     - full
+     - R1
+   * - ``partitions-all``
+     - 8x4, 4x8 and 4x4 partitions with four references
+     - full
+     - R1
+   * - ``perf-cavlc``, ``perf-cavlc-small``
+     - cycles per macroblock and reference bytes at fixed 200-cycle latency
+       on 920-macroblock CAVLC pictures, against the targets of each build
+     - full
+     - R5, F9, F14
+   * - ``sg-deblock2-cavlc`` to ``sg-qp51-limit`` (15 tests)
+     - the project-made conforming streams of the stream generator:
+       disable_deblocking_filter_idc 2 and mixed modes, cabac_zero_words,
+       I_PCM under CAVLC and CABAC, long-term references with MMCO 3 and 6,
+       MMCO 5, MMCO 3 before temporal direct, list modification per slice,
+       explicit bi-prediction weights, QP 51, against ffmpeg
+     - full
+     - R1, F2, S3, S4, corner cases
+   * - ``sg-trunc-residual`` to ``sg-no-reference`` (17 tests)
+     - the project-made damaged streams (truncation in residual and mvd data,
+       macroblock overrun, CABAC termination, corrupt slices, saturation at
+       QP 51, missing references, slice order, concealment with
+       disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
+       reference model's decode: error flags and concealment are allowed,
+       the frames must match, the block must not hang and must write only
+       inside its buffers
+     - full
+     - R6, F4, F5, S1
+   * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
+     - CABAC I and P pictures
+     - later
+     - R1
+   * - ``bframes-spatial``, ``bframes-temporal``, ``bframes-cavlc``
+     - B pictures with spatial and temporal direct, B-pyramid
+     - later
+     - R1, F2, F8
+   * - ``weightp``, ``weightb-implicit``
+     - explicit and implicit weighted prediction
+     - later
+     - R1
+   * - ``mbaff``, ``mbaff-small``
+     - MBAFF frames
+     - later
+     - R1, F12, F13
+   * - ``perf-large-qp22`` to ``perf-large-qp30``, ``perf-small-qp22`` to
+       ``perf-small-qp30``, ``perf-qp22-i``
+     - the throughput set (IBBP CABAC, QP 22, 26 and 30, 920 macroblocks)
+       against the targets of each build, and QP 22 I pictures, at fixed
+       latency
+     - later
+     - R5, F1, F8, F9, F14
+
+6.4 Not covered
+---------------
+
+The following are not covered by the top-level tests yet. libx264 keeps motion
+vectors within about 24 pixels of the picture edge, so vectors far outside the
+picture need a project-written stream. POC type 1 and MMCO 2 and 4 have no
+stream. The co-located motion records are checked for coverage only, not for
+content. The project-made streams run only in the full set, because they come
+from the stream generator's own target.
+
+7. Cover points
+===============
+
+The testbench counts the cover points listed below, and the runner sums them
+over the selected tests and names every point that no test hit. A point counts
+only when the picture or case it belongs to passed its status checks. The list
+the runner checks against is ``dv/tests/cover_points.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Hit when
+   * - ``picture_I``, ``picture_P``, ``picture_B``
+     - a picture of the type completes
+   * - ``several_slices``
+     - a picture of more than one slice completes
+   * - ``mmco``, ``long_term_reference``
+     - a picture with MMCO operations, or one with a long-term reference in
+       its DPB table, completes
+   * - ``idr_after_first``
+     - an IDR picture other than the first completes
+   * - ``three_or_more_references``, ``slot_above_7``
+     - a DPB table with three or more references, or a current slot above 7
+   * - ``stream_unaligned``, ``pitch_pow2_above_width``
+     - a picture with an unaligned byte stream, or with a power-of-two pitch
+       above the width
+   * - ``queue_full``, ``ring_wrap``
+     - four entries queued, a ring entry used a second time
+   * - ``writeback_strobe_zero``, ``reference_fill_8_beats``
+     - a write-back beat beyond the width, an 8-beat reference fill
+   * - ``reads_reordered``
+     - a read burst returned ahead of an older ready one
+   * - ``hard_reset_*``, ``soft_reset_*``
+     - a reset with reads outstanding, writes outstanding, a write burst open,
+       or pixels of the picture already written
+   * - ``descriptor_read_error``, ``descriptor_status_align``
+     - the descriptor failure passed its checks and recovered
+   * - ``reject_*``
+     - the rejection case passed its checks
+   * - ``register_rules``
+     - the register run passed
+   * - ``axi_write_error_flagged``
+     - a picture with a write error response reported it as specified
+   * - ``damaged_picture_flagged``
+     - a picture of a damaged stream completed with an error flag
+
+8. Known issues
+===============
+
+A test that fails stays in the list. A failing test that is accepted as a
+known issue is listed in ``dv/tests/known_issues.txt``, one test per line, its
+name first and the reason after it. The runner reports a listed test
+that fails as XFAIL and does not fail ``make test`` for it. A listed test that
+passes is reported as XPASS, so that its entry can be removed. A failing test
+that is not listed fails the target.
+
+The known issues are listed below with their reason and the requirement each
+one leaves open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Test
+     - Reason
+     - Requirement
+   * - ``test-mbp-trace-small-wide``
+     - the small build's line stores hold 16 macroblock columns until the
+       row spill engine exists
+     - R4

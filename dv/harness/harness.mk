@@ -1,0 +1,45 @@
+# ============================================================================
+# harness.mk : top-level harness build and test targets
+# ============================================================================
+
+HARNESS_DIR     := $(BUILD)/harness
+HARNESS_SOURCES := $(wildcard dv/harness/*.cpp)
+HARNESS_HEADERS := $(wildcard dv/harness/*.h) include/ids_regs.h
+HARNESS_RTL     := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard dv/checkers/*)
+HARNESS_CHECKS  := $(wildcard dv/checkers/checkers.f)
+HARNESS_OPT     ?= -O1
+
+# Verilator build per build variant: large (SMALL=0) and small (SMALL=1)
+define harness_build
+$(HARNESS_DIR)/$(1)/Vids_top: $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL)
+	@mkdir -p $(HARNESS_DIR)/$(1)
+	$(VERILATOR) --cc --exe --build --assert -O2 --build-jobs $(JOBS) \
+	  -Wno-fatal --x-assign unique --x-initial unique \
+	  --top-module ids_top -GSMALL=$(2) -f $(RTL_F) $(if $(HARNESS_CHECKS),-f $(HARNESS_CHECKS)) \
+	  --Mdir $(HARNESS_DIR)/$(1) \
+	  -CFLAGS "-std=c++17 -DIDS_SMALL=$(2) -I$(CURDIR)/include -I$(CURDIR)/dv/harness" \
+	  -MAKEFLAGS "OPT_FAST=$(HARNESS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(HARNESS_OPT)" \
+	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(HARNESS_DIR)/$(1)/build.log 2>&1 \
+	  || { tail -40 $(HARNESS_DIR)/$(1)/build.log; exit 1; }
+endef
+
+$(eval $(call harness_build,large,0))
+$(eval $(call harness_build,small,1))
+
+.PHONY: harness test-top test-top-full test-top-later
+
+harness: $(HARNESS_DIR)/large/Vids_top $(HARNESS_DIR)/small/Vids_top
+
+test-top: harness
+	dv/tests/run_top.sh --set default --build $(HARNESS_DIR) --jobs $(JOBS)
+
+# The project-made streams of the full set come from the stream generator's
+# own check, whose verdict is reported by its own target
+test-top-full: harness
+	-$(MAKE) --no-print-directory streams-check > $(HARNESS_DIR)/streams-check.log 2>&1
+	dv/tests/run_top.sh --set default,full --build $(HARNESS_DIR) --jobs $(JOBS)
+
+test-top-later: harness
+	dv/tests/run_top.sh --set later --build $(HARNESS_DIR) --jobs $(JOBS)
+
+TEST_TARGETS += test-top

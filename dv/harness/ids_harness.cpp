@@ -1,0 +1,137 @@
+// ============================================================================
+// ids_harness.cpp : top-level test entry, options and verdict
+// ============================================================================
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "ids_bench.h"
+#include "ids_host.h"
+#include "verilated.h"
+
+#ifndef IDS_SMALL
+#define IDS_SMALL 0
+#endif
+
+using namespace harness;
+
+static void usage() {
+  std::printf(
+      "options:\n"
+      "  --name NAME            test name for the verdict line\n"
+      "  --stream FILE          Annex B stream\n"
+      "  --golden FILE          golden decode, yuv420p\n"
+      "  --mb-types FILE        ffmpeg -debug mb_type log, for reference bytes per inter MB\n"
+      "  --dump FILE            write the decoded frames, yuv420p\n"
+      "  --scenario S           decode, reject, reject-decode, reset-hard, reset-soft,\n"
+      "                         registers, host-only\n"
+      "  --pitch fit|pow2       line pitch\n"
+      "  --queue N              descriptors queued, 1 to 4\n"
+      "  --fifo-buffers         reuse the longest-free frame buffer first\n"
+      "  --pictures N           decode only the first N pictures\n"
+      "  --reset-picture N      picture in which a reset scenario fires\n"
+      "  --reset-cycles N       cycles into that picture\n"
+      "  --reset-beats N        or after N frame write beats of it\n"
+      "  --latency random|fixed random 20..300, or fixed 200 with no backpressure\n"
+      "  --ready P              ready and valid percentage for random latency\n"
+      "  --in-order             no reordering across IDs\n"
+      "  --hang N               cycles without AXI transfer that count as a hang\n"
+      "  --mb-limit N           watchdog cycles per macroblock\n"
+      "  --allow-errors         damaged stream: error flags and concealment allowed\n"
+      "  --motion-write-error N SLVERR on the first co-located write of picture N\n"
+      "  --target-cycles N      fail above N cycles per macroblock\n"
+      "  --target-ref-bytes N   fail above N reference bytes per inter macroblock\n"
+      "  --seed N\n");
+}
+
+int main(int argc, char **argv) {
+  HostOptions  options;
+  MemoryConfig memory;
+  std::string  name = "top";
+
+  for (int i = 1; i < argc; ++i) {
+    std::string arg  = argv[i];
+    auto        next = [&]() -> std::string {
+      if (i + 1 >= argc) {
+        std::printf("FAIL %s: option %s needs a value\n", name.c_str(), arg.c_str());
+        std::exit(2);
+      }
+      return argv[++i];
+    };
+    if (arg == "--name") name = next();
+    else if (arg == "--stream") options.stream_path = next();
+    else if (arg == "--golden") options.golden_path = next();
+    else if (arg == "--mb-types") options.mb_types_path = next();
+    else if (arg == "--dump") options.dump_path = next();
+    else if (arg == "--scenario") options.scenario = next();
+    else if (arg == "--pitch") options.pow2_pitch = next() == "pow2";
+    else if (arg == "--queue") options.queue_depth = std::atoi(next().c_str());
+    else if (arg == "--fifo-buffers") options.lifo_buffers = false;
+    else if (arg == "--pictures") options.max_pictures = std::atoi(next().c_str());
+    else if (arg == "--reset-picture") options.reset_picture = std::atoi(next().c_str());
+    else if (arg == "--reset-cycles") options.reset_cycles = std::strtoull(next().c_str(), nullptr, 0);
+    else if (arg == "--reset-beats") options.reset_beats = std::strtoull(next().c_str(), nullptr, 0);
+    else if (arg == "--hang") options.hang_cycles = std::strtoull(next().c_str(), nullptr, 0);
+    else if (arg == "--mb-limit") options.mb_cycle_limit = std::strtoull(next().c_str(), nullptr, 0);
+    else if (arg == "--seed") options.seed = std::strtoull(next().c_str(), nullptr, 0);
+    else if (arg == "--in-order") memory.reorder = false;
+    else if (arg == "--allow-errors") options.allow_errors = true;
+    else if (arg == "--motion-write-error") options.motion_write_error = std::atoi(next().c_str());
+    else if (arg == "--target-cycles") options.target_cycles = std::atof(next().c_str());
+    else if (arg == "--target-ref-bytes") options.target_ref_bytes = std::atof(next().c_str());
+    else if (arg == "--ready") {
+      memory.ready_percent = std::atoi(next().c_str());
+      memory.valid_percent = memory.ready_percent;
+    } else if (arg == "--latency") {
+      if (next() == "fixed") {
+        memory.latency_min   = 200;
+        memory.latency_max   = 200;
+        memory.ready_percent = 100;
+        memory.valid_percent = 100;
+      }
+    } else if (arg == "--help") {
+      usage();
+      return 0;
+    } else {
+      std::printf("FAIL %s: unknown option %s\n", name.c_str(), arg.c_str());
+      usage();
+      return 2;
+    }
+  }
+  if (options.scenario == "reject-decode") {
+    options.scenario           = "reject";
+    options.reject_then_decode = true;
+  }
+  if (options.queue_depth < 1 || options.queue_depth > 4) {
+    std::printf("FAIL %s: queue depth must be 1 to 4\n", name.c_str());
+    return 2;
+  }
+
+  memory.seed      = options.seed;
+  memory.max_reads = IDS_SMALL ? 8 : 32;
+  Report report;
+  int    result = 1;
+  {
+    Bench bench(IDS_SMALL != 0, memory, options.seed, report);
+    Host  host(bench, options);
+    try {
+      if (host.load_stream()) result = host.run();
+    } catch (const SimulationStopped &stop) {
+      std::fflush(stderr);
+      report.fail("simulation stopped by an RTL assertion at cycle " + std::to_string(stop.cycle) +
+                  " " + host.position());
+      result = 1;
+    }
+    for (const std::string &text : bench.memory.violations) report.fail("AXI: " + text);
+    std::printf("cycles: %llu\n", (unsigned long long)bench.cycle);
+  }
+
+  if (result == 0 && !report.failed()) {
+    std::printf("PASS %s\n", name.c_str());
+    return 0;
+  }
+  std::string reason = report.failures().empty() ? "no verdict" : report.failures().front();
+  std::printf("FAIL %s: %s (%zu errors)\n", name.c_str(), reason.c_str(), report.failures().size());
+  return 1;
+}

@@ -1,0 +1,698 @@
+// ============================================================================
+// ids_host.cpp : host driver, stream set-up and decode flow
+// ============================================================================
+#include "ids_host.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+#include "ids_regs.h"
+
+namespace harness {
+
+constexpr uint64_t kMemoryBase    = 0x1234000000ull;  // above 4 GB, inside 40 bits
+constexpr uint32_t kDpbTableBytes = IDS_NUM_SLOTS * IDS_DPB_SLOT_BYTES;
+constexpr uint32_t kSpillPerMbCol = 2048;
+constexpr int      kResetCycles   = 10;
+
+static std::string format(const char *pattern, ...) __attribute__((format(printf, 1, 2)));
+static std::string format(const char *pattern, ...) {
+  char    text[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+static void put32(std::vector<uint8_t> &block, size_t offset, uint32_t value) {
+  for (int i = 0; i < 4; ++i) block[offset + i] = uint8_t(value >> (8 * i));
+}
+
+static void put64(std::vector<uint8_t> &block, size_t offset, uint64_t value) {
+  for (int i = 0; i < 8; ++i) block[offset + i] = uint8_t(value >> (8 * i));
+}
+
+Host::Host(Bench &bench, const HostOptions &options)
+    : bench_(bench), report_(bench.report), options_(options), random_(options.seed * 7919 + 17) {
+  slot_owner_.fill(-1);
+}
+
+// ----------------------------------------------------------------------------
+// Stream
+// ----------------------------------------------------------------------------
+bool Host::load_stream() {
+  std::ifstream file(options_.stream_path, std::ios::binary);
+  if (!file) {
+    report_.fail("cannot open stream " + options_.stream_path);
+    return false;
+  }
+  stream_.assign(std::istreambuf_iterator<char>(file), std::istreambuf_iterator<char>());
+
+  ParameterSets sets;
+  for (const NalUnit &nal : split_nal_units(stream_)) {
+    std::string error;
+    if (nal.type == NAL_SPS) {
+      error = parse_sps(nal, sets);
+    } else if (nal.type == NAL_PPS) {
+      error = parse_pps(nal, sets);
+    } else if (nal.type == NAL_SLICE || nal.type == NAL_IDR) {
+      SliceHeader header;
+      error = parse_slice_header(nal, sets, header);
+      if (error.empty()) {
+        if (header.first_mb == 0 || pictures_.empty()) {
+          CodedPicture picture;
+          picture.pps = sets.pps[header.pps_id];
+          picture.sps = sets.sps[picture.pps.sps_id];
+          pictures_.push_back(picture);
+        }
+        CodedPicture &picture = pictures_.back();
+        picture.bytes.insert(picture.bytes.end(), stream_.begin() + nal.start,
+                             stream_.begin() + nal.end);
+        picture.slices.push_back(header);
+        if (header.slice_type == 1) picture.type = 'B';
+        if (header.slice_type == 0 && picture.type == 'I') picture.type = 'P';
+      }
+    }
+    if (!error.empty()) {
+      report_.fail("host parse of " + options_.stream_path + ": " + error);
+      return false;
+    }
+  }
+  if (pictures_.empty()) {
+    report_.fail("stream holds no picture");
+    return false;
+  }
+  if (options_.max_pictures > 0 && int(pictures_.size()) > options_.max_pictures)
+    pictures_.resize(options_.max_pictures);
+
+  const Sps &sps = pictures_[0].sps;
+  if (sps.chroma_format_idc != 1 || sps.bit_depth_luma != 8 || sps.bit_depth_chroma != 8) {
+    report_.fail(format("stream is not 8-bit 4:2:0 (chroma_format_idc %d, bit depths %d and %d)",
+                        sps.chroma_format_idc, sps.bit_depth_luma, sps.bit_depth_chroma));
+    return false;
+  }
+  width_mbs_     = sps.width_mbs;
+  height_mbs_    = sps.height_mbs();
+  for (const CodedPicture &picture : pictures_) {
+    if (picture.sps.width_mbs != width_mbs_ || picture.sps.height_mbs() != height_mbs_) {
+      report_.fail("picture size changes inside the stream, which the harness does not handle");
+      return false;
+    }
+    for (const SliceHeader &slice : picture.slices) {
+      if (slice.field_pic) {
+        report_.fail("field pictures are outside the block's scope");
+        return false;
+      }
+    }
+  }
+  if (!pictures_[0].slices[0].idr && !options_.allow_errors) {
+    report_.fail("stream does not start with an IDR picture");
+    return false;
+  }
+
+  pitch_ = uint32_t((width_mbs_ * 16 + 63) / 64 * 64);
+  if (options_.pow2_pitch) {
+    pitch_ = 64;
+    while (pitch_ < uint32_t(width_mbs_ * 16)) pitch_ *= 2;
+  }
+
+  if (!options_.golden_path.empty()) {
+    golden_ = std::fopen(options_.golden_path.c_str(), "rb");
+    if (!golden_) {
+      report_.fail("cannot open golden output " + options_.golden_path);
+      return false;
+    }
+  }
+  if (!options_.dump_path.empty()) dump_ = std::fopen(options_.dump_path.c_str(), "wb");
+  load_mb_types();
+
+  size_t largest = 0;
+  for (const CodedPicture &picture : pictures_) largest = std::max(largest, picture.bytes.size());
+  stream_area_size_ = (largest + 64 + 255) / 256 * 256;
+
+  report_.info(format("stream: %zu pictures, %dx%d MBs, pitch %u, %s, POC type %d, %d ref frames",
+                      pictures_.size(), width_mbs_, height_mbs_, pitch_,
+                      sps.frame_mbs_only ? "frames" : "MBAFF", sps.poc_type,
+                      sps.max_num_ref_frames));
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Memory layout
+// ----------------------------------------------------------------------------
+uint64_t Host::allocate(uint64_t size, uint64_t align) {
+  uint64_t gap = (random_() % 16) * 64;
+  uint64_t addr = (next_addr_ + gap + align - 1) / align * align;
+  next_addr_    = addr + size;
+  return addr;
+}
+
+void Host::reset_host_state(bool queue_cleared) {
+  if (next_addr_ == 0) {
+    next_addr_ = kMemoryBase;
+    ring_base_ = allocate(4 * IDS_DESC_BYTES, 256);
+  }
+  for (int entry = 0; entry < 4; ++entry) {
+    param_addr_[entry]  = allocate(IDS_PARAM_BYTES, 64);
+    dpb_addr_[entry]    = allocate(kDpbTableBytes, 64);
+    status_addr_[entry] = allocate(IDS_STATUS_RECORD_BYTES, 256);
+    stream_area_[entry] = allocate(stream_area_size_, 64);
+  }
+  spill_base_ = allocate(uint64_t(kSpillPerMbCol) * width_mbs_, 4096);
+
+  dpb_.clear();
+  dpb_.configure(pictures_[0].sps);
+  buffers_.clear();
+  free_order_.clear();
+  int      count       = dpb_.size + 1 + options_.queue_depth;
+  uint64_t luma_size   = uint64_t(pitch_) * height_mbs_ * 16;
+  uint64_t motion_size = uint64_t(IDS_COL_RECORD_BYTES) * width_mbs_ * height_mbs_;
+  for (int i = 0; i < count; ++i) {
+    FrameBuffer buffer;
+    buffer.luma   = allocate(luma_size, 64);
+    buffer.chroma = allocate(luma_size / 2, 64);
+    buffer.motion = allocate(motion_size, 256);
+    for (uint64_t offset = 0; offset < luma_size; offset += 4096) {
+      uint8_t poison[4096];
+      for (uint8_t &byte : poison) byte = uint8_t(random_());
+      uint64_t size = std::min<uint64_t>(4096, luma_size - offset);
+      bench_.memory.write_bytes(buffer.luma + offset, poison, size);
+      if (offset < luma_size / 2)
+        bench_.memory.write_bytes(buffer.chroma + offset, poison, std::min<uint64_t>(size, luma_size / 2 - offset));
+    }
+    bench_.memory.fill(buffer.motion, motion_size, 0xA5);
+    buffers_.push_back(buffer);
+    free_order_.push_back(i);
+  }
+
+  slot_owner_.fill(-1);
+  jobs_.clear();
+  pending_outputs_.clear();
+  if (queue_cleared) {
+    tail_ = 0;
+    head_ = 0;
+  }
+  queue_base_    = tail_;
+  first_open_    = 0;
+  outputs_done_  = 0;
+  records_       = 0;
+  decoded_mbs_   = 0;
+  ref_beats_pb_  = 0;
+  error_mark_    = bench_.memory.error_responses;
+  bench_.memory.error_ranges.clear();
+  if (golden_) std::fseek(golden_, 0, SEEK_SET);
+}
+
+// ----------------------------------------------------------------------------
+// Block set-up
+// ----------------------------------------------------------------------------
+void Host::configure_block() {
+  bool error = false;
+  bench_.apb_write(IDS_QUEUE_BASE_LO, uint32_t(ring_base_) & IDS_QUEUE_BASE_LO_MASK, 0xF, &error);
+  if (error) report_.fail("QUEUE_BASE_LO write refused with an empty, idle queue");
+  bench_.apb_write(IDS_QUEUE_BASE_HI, uint32_t(ring_base_ >> 32) & IDS_QUEUE_BASE_HI_MASK, 0xF, &error);
+  if (error) report_.fail("QUEUE_BASE_HI write refused with an empty, idle queue");
+  bench_.apb_write(IDS_IRQ_ENABLE, IDS_IRQ_PIC_DONE | IDS_IRQ_PIC_ERROR | IDS_IRQ_DESC_ERROR |
+                                       IDS_IRQ_SOFT_RESET_DONE);
+  bench_.apb_write(IDS_CTRL, IDS_CTRL_ENABLE);
+
+  uint32_t base_lo = bench_.apb_read(IDS_QUEUE_BASE_LO);
+  uint32_t base_hi = bench_.apb_read(IDS_QUEUE_BASE_HI);
+  if (base_lo != (uint32_t(ring_base_) & IDS_QUEUE_BASE_LO_MASK) ||
+      base_hi != (uint32_t(ring_base_ >> 32) & IDS_QUEUE_BASE_HI_MASK))
+    report_.fail(format("QUEUE_BASE reads 0x%02x_%08x, written 0x%010llx", base_hi, base_lo,
+                        (unsigned long long)ring_base_));
+}
+
+// Called right after the hardware reset: the first access falls in the
+// first cycle out of reset
+void Host::check_after_hardware_reset() {
+  Bench  &bench  = bench_;
+  Report &report = report_;
+  uint32_t id = bench.apb_read(IDS_ID);
+  if (id != IDS_ID_VALUE)
+    report.fail(format("ID read in the first cycle after reset returned 0x%08x, expected 0x%08x", id,
+                       IDS_ID_VALUE));
+
+  uint32_t build      = bench.apb_read(IDS_BUILD);
+  uint32_t small      = bench.small ? 1 : 0;
+  uint32_t max_width  = bench.small ? 128 : 256;
+  uint32_t cache_kb   = bench.small ? 8 : 32;
+  uint32_t bins       = bench.small ? 1 : 2;
+  uint32_t max_reads  = bench.small ? 8 : 32;
+  if ((build & IDS_BUILD_SMALL) != small || IDS_BUILD_MAX_WIDTH_MBS(build) != max_width ||
+      IDS_BUILD_CACHE_KB(build) != cache_kb || IDS_BUILD_BINS(build) != bins ||
+      IDS_BUILD_MAX_READS(build) != max_reads)
+    report.fail(format("BUILD reads 0x%08x, expected SMALL %u, MAX_WIDTH_MBS %u, CACHE_KB %u, "
+                       "BINS %u, MAX_READS %u",
+                       build, small, max_width, cache_kb, bins, max_reads));
+
+  uint32_t status = bench.apb_read(IDS_STATUS);
+  uint32_t head   = bench.apb_read(IDS_QUEUE_HEAD);
+  uint32_t tail   = bench.apb_read(IDS_QUEUE_TAIL);
+  uint32_t ctrl   = bench.apb_read(IDS_CTRL);
+  uint32_t irq    = bench.apb_read(IDS_IRQ_STATUS);
+  if (status != IDS_STATUS_QUEUE_EMPTY || head || tail || ctrl || irq)
+    report.fail(format("after reset STATUS 0x%08x, QUEUE_HEAD %u, QUEUE_TAIL %u, CTRL 0x%x, "
+                       "IRQ_STATUS 0x%x, expected 0x8, 0, 0, 0, 0",
+                       status, head, tail, ctrl, irq));
+}
+
+// ----------------------------------------------------------------------------
+// Top level
+// ----------------------------------------------------------------------------
+int Host::run() {
+  bench_.memory.check = [this](const Access &access) { return check_access(access); };
+  bench_.memory.on_write_address = [this](uint32_t id, uint64_t addr) { on_write_address(id, addr); };
+  bench_.memory.on_write_response = [this](uint32_t id, uint64_t addr) { on_write_response(id, addr); };
+
+  bool ok = true;
+  run_expects_errors_ = options_.allow_errors;
+  if (options_.scenario == "host-only") {
+    host_only_ = true;
+    reset_host_state(true);
+    ok = run_decode(false) && final_checks();
+    return ok && !report_.failed() ? 0 : 1;
+  }
+
+  bench_.hardware_reset(kResetCycles);
+  check_after_hardware_reset();
+  reset_host_state(true);
+  configure_block();
+
+  if (options_.scenario == "registers") {
+    ok = run_registers() == 0;
+  } else if (options_.scenario == "reject") {
+    ok = run_reject() == 0;
+  } else if (options_.scenario == "reset-hard" || options_.scenario == "reset-soft") {
+    ok = reset_in_picture(options_.scenario == "reset-hard");
+  } else if (options_.scenario == "decode") {
+    bool decoded = run_decode(false);
+    ok           = decoded && final_checks();
+  } else {
+    report_.fail("unknown scenario " + options_.scenario);
+    ok = false;
+  }
+  print_metrics();
+  return ok && !report_.failed() ? 0 : 1;
+}
+
+// ----------------------------------------------------------------------------
+// Decode a whole stream
+// ----------------------------------------------------------------------------
+bool Host::run_decode(bool allow_reset) {
+  int next = 0;
+  while (true) {
+    drain_outputs();
+    while (next < int(pictures_.size()) && (tail_ - head_) < options_.queue_depth &&
+           try_submit(next)) {
+      ++next;
+      drain_outputs();
+    }
+
+    bool all_done = next == int(pictures_.size()) && head_ == tail_;
+    if (all_done) break;
+    if (head_ == tail_) {
+      report_.fail(format("no buffer free to submit picture %d with the queue empty", next));
+      return false;
+    }
+    if (!wait_irq(allow_reset)) return false;
+    if (allow_reset && reset_fired_) return true;
+    service_irq();
+    drain_outputs();
+    if (report_.failures().size() > 200) return false;
+  }
+
+  dpb_.flush();
+  for (const DpbPicture &picture : dpb_.outputs) {
+    pending_outputs_.push_back(picture);
+    buffers_[jobs_[picture.index].buffer].output_wait = true;
+  }
+  dpb_.outputs.clear();
+  drain_outputs();
+  if (allow_reset && !reset_fired_) report_.fail("the stream ended before the reset point");
+  return true;
+}
+
+bool Host::try_submit(int index) {
+  const CodedPicture &coded  = pictures_[index];
+  const SliceHeader  &header = coded.slices[0];
+  int                 job_index = int(jobs_.size());
+
+  // A buffer that no DPB entry, pending output or unfinished job holds
+  int buffer = -1;
+  for (size_t n = 0; n < free_order_.size(); ++n) {
+    const FrameBuffer &candidate = buffers_[free_order_[n]];
+    bool busy = candidate.busy_until >= 0 && !jobs_[candidate.busy_until].done;
+    if (!candidate.in_dpb && !candidate.output_wait && !busy) {
+      buffer = free_order_[n];
+      free_order_.erase(free_order_.begin() + n);
+      break;
+    }
+  }
+  if (buffer < 0) return false;
+
+  // IDR flush, then the removals it caused
+  dpb_.begin_picture(header);
+  auto release = [this]() {
+    for (const DpbPicture &gone : dpb_.removed) {
+      slot_owner_[gone.slot] = -1;
+      int owner              = jobs_[gone.index].buffer;
+      buffers_[owner].in_dpb = false;
+      free_order_.insert(options_.lifo_buffers ? free_order_.begin() : free_order_.end(), owner);
+    }
+    dpb_.removed.clear();
+    for (const DpbPicture &picture : dpb_.outputs) {
+      pending_outputs_.push_back(picture);
+      buffers_[jobs_[picture.index].buffer].output_wait = true;
+    }
+    dpb_.outputs.clear();
+  };
+  release();
+
+  Job job;
+  job.picture    = index;
+  job.ring_entry = (queue_base_ + int(jobs_.size())) % 4;
+  job.tag        = 0x1000u + uint32_t(job_index);
+  job.buffer     = buffer;
+  job.width_mbs  = uint32_t(width_mbs_);
+  job.height_mbs = uint32_t(height_mbs_);
+  job.pitch      = pitch_;
+
+  DpbPicture current;
+  current.index = job_index;
+  dpb_.compute_poc(coded.sps, header, current, job.poc_state);
+  int slot = 0;
+  while (slot < kSlotCount && slot_owner_[slot] >= 0) ++slot;
+  if (slot == kSlotCount) {
+    report_.fail("no DPB slot free, host bookkeeping error");
+    return false;
+  }
+  current.slot = slot;
+  job.cur_slot = uint32_t(slot);
+
+  // DPB table as the current picture sees it
+  for (const DpbPicture &picture : dpb_.pictures()) {
+    SlotEntry        &entry  = job.table[picture.slot];
+    const FrameBuffer &owner = buffers_[jobs_[picture.index].buffer];
+    entry.flags = IDS_SLOT_VALID;
+    if (picture.long_term) entry.flags |= IDS_SLOT_LONG_TERM;
+    if (picture.reference()) entry.flags |= IDS_SLOT_REF_TOP | IDS_SLOT_REF_BOTTOM;
+    entry.frame_num   = uint32_t(picture.long_term ? picture.long_term_frame_idx : picture.frame_num);
+    entry.poc_top     = picture.top_poc;
+    entry.poc_bottom  = picture.bottom_poc;
+    entry.luma_base   = owner.luma;
+    entry.chroma_base = owner.chroma;
+    entry.motion_base = owner.motion;
+    job.listed_buffers.push_back(jobs_[picture.index].buffer);
+  }
+  SlotEntry &own  = job.table[slot];
+  own.flags       = (random_() & 1) ? IDS_SLOT_VALID : 0;
+  own.luma_base   = buffers_[buffer].luma;
+  own.chroma_base = buffers_[buffer].chroma;
+  own.motion_base = buffers_[buffer].motion;
+  job.listed_buffers.push_back(buffer);
+  for (int listed : job.listed_buffers) buffers_[listed].busy_until = job_index;
+
+  // Marking and output, as if the picture were decoded now
+  std::string error = dpb_.finish_picture(header, current);
+  if (!error.empty()) report_.fail(format("host DPB, picture %d: %s", index, error.c_str()));
+  slot_owner_[slot]       = job_index;
+  buffers_[buffer].in_dpb = true;
+  job.dpb_entry           = current;
+  jobs_.push_back(job);
+  release();
+
+  // SLVERR on one co-located write, which no later P picture reads
+  if (index == options_.motion_write_error) {
+    jobs_.back().expect_axi_err = true;
+    jobs_.back().cover_name     = "axi_write_error_flagged";
+    run_expects_errors_         = true;
+    bench_.memory.error_ranges.push_back({buffers_[buffer].motion, 16, false, true, 2});
+  }
+
+  if (host_only_) {
+    jobs_.back().status_written = true;
+    jobs_.back().done           = true;
+    tail_++;
+    head_++;
+    first_open_++;
+    return true;
+  }
+  write_job(jobs_.back());
+  ring_doorbell(1);
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Memory images of one job
+// ----------------------------------------------------------------------------
+void Host::write_job(Job &job) {
+  AxiMemory &memory = bench_.memory;
+  int        entry  = job.ring_entry;
+  if (job.param_addr == 0) job.param_addr = param_addr_[entry];
+  if (job.dpb_addr == 0) job.dpb_addr = dpb_addr_[entry];
+  if (job.status_addr == 0) job.status_addr = status_addr_[entry];
+
+  // Byte stream at a random byte offset
+  if (job.picture >= 0) {
+    const CodedPicture &coded = pictures_[job.picture];
+    job.stream_addr           = stream_area_[entry] + (random_() % 48);
+    job.stream_len            = uint32_t(coded.bytes.size());
+    memory.write_bytes(job.stream_addr, coded.bytes.data(), coded.bytes.size());
+  }
+
+  // Parameter block
+  const CodedPicture &coded = pictures_[job.picture >= 0 ? job.picture : 0];
+  const Sps          &sps   = coded.sps;
+  const Pps          &pps   = coded.pps;
+  std::vector<uint8_t> param(IDS_PARAM_BYTES, 0);
+  put32(param, IDS_PARAM_SIZE, job.width_mbs | (job.height_mbs << IDS_SIZE_HEIGHT_MBS_SHIFT));
+  put32(param, IDS_PARAM_PITCH, job.pitch);
+  uint32_t seq = (sps.frame_mbs_only && !job.clear_frame_mbs_only ? IDS_SEQ_FRAME_MBS_ONLY : 0) |
+                 (sps.mb_adaptive_frame_field ? IDS_SEQ_MBAFF : 0) |
+                 (sps.direct_8x8_inference ? IDS_SEQ_DIRECT_8X8_INFERENCE : 0) |
+                 uint32_t(sps.log2_max_frame_num - 4) << IDS_SEQ_LOG2_MAX_FRAME_NUM_MINUS4_SHIFT |
+                 uint32_t(sps.poc_type) << IDS_SEQ_POC_TYPE_SHIFT |
+                 uint32_t(sps.log2_max_poc_lsb - 4) << IDS_SEQ_LOG2_MAX_POC_LSB_MINUS4_SHIFT |
+                 (sps.delta_pic_order_always_zero ? IDS_SEQ_DELTA_POC_ALWAYS_ZERO : 0) |
+                 uint32_t(sps.max_num_ref_frames) << IDS_SEQ_MAX_NUM_REF_FRAMES_SHIFT;
+  put32(param, IDS_PARAM_SEQ, seq);
+  put32(param, IDS_PARAM_POC_CYCLE_LEN, uint32_t(sps.num_ref_frames_in_poc_cycle));
+  put32(param, IDS_PARAM_OFFSET_NON_REF, uint32_t(sps.offset_for_non_ref_pic));
+  put32(param, IDS_PARAM_OFFSET_T2B, uint32_t(sps.offset_for_top_to_bottom_field));
+  uint32_t sum = 0;
+  for (int i = 0; i < sps.num_ref_frames_in_poc_cycle; ++i) {
+    sum += uint32_t(sps.offset_for_ref_frame[i]);
+    put32(param, IDS_PARAM_POC_TABLE + 4 * i, sum);
+  }
+  put32(param, IDS_PARAM_EXPECTED_DELTA, sum);
+  uint32_t pic = (pps.entropy_coding_mode ? IDS_PIC_ENTROPY_CODING_MODE : 0) |
+                 (pps.bottom_field_pic_order_present ? IDS_PIC_BOTTOM_FIELD_POC_PRESENT : 0) |
+                 (pps.weighted_pred ? IDS_PIC_WEIGHTED_PRED : 0) |
+                 uint32_t(pps.weighted_bipred_idc) << IDS_PIC_WEIGHTED_BIPRED_SHIFT |
+                 (pps.deblocking_filter_control ? IDS_PIC_DEBLOCKING_CONTROL_PRESENT : 0) |
+                 (pps.constrained_intra_pred ? IDS_PIC_CONSTRAINED_INTRA_PRED : 0) |
+                 (pps.redundant_pic_cnt_present ? IDS_PIC_REDUNDANT_PIC_CNT_PRESENT : 0) |
+                 (pps.transform_8x8_mode ? IDS_PIC_TRANSFORM_8X8_MODE : 0) |
+                 uint32_t(pps.num_ref_idx_l0_default - 1) << IDS_PIC_NUM_REF_IDX_L0_SHIFT |
+                 uint32_t(pps.num_ref_idx_l1_default - 1) << IDS_PIC_NUM_REF_IDX_L1_SHIFT;
+  put32(param, IDS_PARAM_PIC, pic);
+  uint32_t qp = (uint32_t(pps.pic_init_qp - 26) & 0x7F) << IDS_QP_PIC_INIT_QP_MINUS26_SHIFT |
+                (uint32_t(pps.chroma_qp_index_offset) & 0x1F) << IDS_QP_CHROMA_OFFSET_SHIFT |
+                (uint32_t(pps.second_chroma_qp_index_offset) & 0x1F)
+                    << IDS_QP_SECOND_CHROMA_OFFSET_SHIFT;
+  put32(param, IDS_PARAM_QP, qp);
+  put64(param, IDS_PARAM_SPILL_BASE, spill_base_ + job.spill_offset);
+  ScalingMatrix scaling = effective_scaling(sps, pps);
+  for (int i = 0; i < 6; ++i)
+    std::memcpy(&param[IDS_PARAM_SCALING4X4(i)], scaling.list4x4[i].data(), 16);
+  for (int i = 0; i < 2; ++i)
+    std::memcpy(&param[IDS_PARAM_SCALING8X8(i)], scaling.list8x8[i].data(), 64);
+  memory.write_bytes(param_addr_[entry], param.data(), param.size());
+
+  // DPB table
+  std::vector<uint8_t> table(kDpbTableBytes, 0);
+  for (int slot = 0; slot < kSlotCount; ++slot) {
+    const SlotEntry &source = job.table[slot];
+    size_t           base   = size_t(slot) * IDS_DPB_SLOT_BYTES;
+    put32(table, base + 0x00, source.flags);
+    put32(table, base + 0x04, source.frame_num);
+    put32(table, base + 0x08, uint32_t(source.poc_top));
+    put32(table, base + 0x0C, uint32_t(source.poc_bottom));
+    put64(table, base + 0x10, source.luma_base);
+    put64(table, base + 0x18, source.chroma_base);
+    put64(table, base + 0x20, source.motion_base);
+  }
+  memory.write_bytes(dpb_addr_[entry], table.data(), table.size());
+
+  // Status record poisoned, so a field the block leaves out shows up
+  memory.fill(status_addr_[entry], IDS_STATUS_RECORD_BYTES, 0xEE);
+
+  // Descriptor
+  std::vector<uint8_t> descriptor(IDS_DESC_BYTES, 0);
+  put64(descriptor, 0x00, job.stream_addr);
+  put32(descriptor, 0x08, job.stream_len);
+  put32(descriptor, 0x0C, job.cur_slot);
+  put64(descriptor, 0x10, job.param_addr);
+  put64(descriptor, 0x18, job.dpb_addr);
+  put64(descriptor, 0x20, job.status_addr);
+  put32(descriptor, 0x28, uint32_t(job.poc_state.prev_poc_msb));
+  put32(descriptor, 0x2C, uint32_t(job.poc_state.prev_poc_lsb));
+  put32(descriptor, 0x30, uint32_t(job.poc_state.prev_frame_num_offset));
+  put32(descriptor, 0x34, uint32_t(job.poc_state.prev_frame_num));
+  put32(descriptor, 0x38, job.tag);
+  memory.write_bytes(ring_base_ + uint64_t(entry) * IDS_DESC_BYTES, descriptor.data(),
+                     descriptor.size());
+
+  // Write coverage maps
+  size_t luma_beats = size_t(job.pitch / 16) * job.height_mbs * 16;
+  job.luma_writes.assign(luma_beats, 0);
+  job.chroma_writes.assign(luma_beats / 2, 0);
+  job.motion_writes.assign(size_t(IDS_COL_RECORD_BYTES / 16) * job.width_mbs * job.height_mbs, 0);
+}
+
+void Host::ring_doorbell(int count) {
+  for (int i = 0; i < count; ++i) {
+    Job &job         = jobs_[jobs_.size() - count + i];
+    job.submit_cycle = bench_.cycle;
+    if (int(jobs_.size()) - count + i == first_open_) job.start_cycle = bench_.cycle;
+  }
+  tail_ += count;
+  if (tail_ - head_ == 4) cover("queue_full");
+  if (tail_ > 4) cover("ring_wrap");
+  bool error = false;
+  bench_.apb_write(IDS_QUEUE_TAIL, uint32_t(tail_) & IDS_QUEUE_COUNT_MASK, 0xF, &error);
+  if (error) report_.fail(format("QUEUE_TAIL write of %d refused with %d entries queued", tail_ & 7,
+                                 tail_ - head_ - count));
+}
+
+// ----------------------------------------------------------------------------
+// Interrupt wait and service
+// ----------------------------------------------------------------------------
+std::string Host::position() {
+  Job *job = active_job();
+  if (!job) return "with no picture open";
+  return format("in picture %d (type %c, decode order), %llu write-back beats into it", job->picture,
+                job->picture >= 0 ? pictures_[job->picture].type : '-',
+                (unsigned long long)writeback_beats_);
+}
+
+Job *Host::active_job() {
+  if (first_open_ < int(jobs_.size())) return &jobs_[first_open_];
+  return nullptr;
+}
+
+bool Host::wait_irq(bool allow_reset) {
+  uint64_t wait_start = bench_.cycle;
+  while (!bench_.irq()) {
+    bench_.tick();
+    Job     *job  = active_job();
+    uint64_t idle = bench_.cycle - std::max(bench_.last_transfer, wait_start);
+    if (idle > options_.hang_cycles) {
+      std::string where = job ? format("picture %d (decode order, type %c)", job->picture,
+                                       job->picture >= 0 ? pictures_[job->picture].type : '-')
+                              : std::string("no picture");
+      uint32_t status = bench_.apb_read(IDS_STATUS);
+      report_.fail(format("hang: no AXI transfer and no interrupt for %llu cycles, waiting for %s, "
+                          "%llu write-back beats landed in it, STATUS 0x%x, %d reads and %d writes "
+                          "outstanding",
+                          (unsigned long long)options_.hang_cycles, where.c_str(),
+                          (unsigned long long)writeback_beats_, status,
+                          bench_.memory.outstanding_reads(), bench_.memory.outstanding_writes()));
+      return false;
+    }
+    if (job) {
+      uint64_t budget = 20000 + options_.mb_cycle_limit * job->width_mbs * job->height_mbs;
+      if (bench_.cycle - job->start_cycle > budget) {
+        report_.fail(format("picture %d (type %c) not complete after %llu cycles, the watchdog limit",
+                            job->picture, job->picture >= 0 ? pictures_[job->picture].type : '-',
+                            (unsigned long long)budget));
+        return false;
+      }
+      if (allow_reset && !reset_fired_ && job->picture == options_.reset_picture &&
+          (bench_.cycle - job->start_cycle >= options_.reset_cycles ||
+           writeback_beats_ >= options_.reset_beats)) {
+        reset_fired_ = true;
+        return true;
+      }
+    }
+  }
+  return true;
+}
+
+void Host::service_irq() {
+  uint32_t status = bench_.apb_read(IDS_IRQ_STATUS);
+  bench_.apb_write(IDS_IRQ_STATUS, status);
+  irq_seen_ |= status;
+
+  if (status & IDS_IRQ_DESC_ERROR) {
+    uint32_t desc_error = bench_.apb_read(IDS_DESC_ERROR);
+    report_.fail(format("descriptor fetch failed, DESC_ERROR 0x%08x", desc_error));
+  }
+  if (status & IDS_IRQ_SOFT_RESET_DONE) report_.fail("SOFT_RESET_DONE without a soft reset");
+  if (!(status & (IDS_IRQ_PIC_DONE | IDS_IRQ_PIC_ERROR | IDS_IRQ_DESC_ERROR)))
+    report_.fail(format("irq high with IRQ_STATUS 0x%x", status));
+
+  uint32_t head     = bench_.apb_read(IDS_QUEUE_HEAD);
+  int      advanced = int((head - uint32_t(head_)) & IDS_QUEUE_COUNT_MASK);
+  if (advanced > tail_ - head_) {
+    report_.fail(format("QUEUE_HEAD %u passed QUEUE_TAIL %d", head, tail_ & 7));
+    advanced = tail_ - head_;
+  }
+  for (int i = 0; i < advanced; ++i) complete_job(jobs_[head_ - queue_base_]);
+  if ((status & IDS_IRQ_PIC_ERROR) && !run_expects_errors_)
+    report_.fail("PIC_ERROR raised for pictures whose records should be clean");
+}
+
+void Host::complete_job(Job &job) {
+  size_t failures = report_.failures().size();
+  if (!job.status_written)
+    report_.fail(format("QUEUE_HEAD passed picture %d before its status record had a B response",
+                        job.picture));
+  check_status_record(job);
+  bool clean = report_.failures().size() == failures;
+  if (clean && !job.cover_name.empty()) cover(job.cover_name);
+  if (clean && job.picture >= 0 && !job.expect_reject) {
+    const CodedPicture &coded = pictures_[job.picture];
+    cover(std::string("picture_") + coded.type);
+    if (coded.slices.size() > 1) cover("several_slices");
+    if (!coded.slices[0].mmco.empty()) cover("mmco");
+    if (coded.slices[0].idr && job.picture > 0) cover("idr_after_first");
+    int references = 0;
+    for (const SlotEntry &entry : job.table) {
+      if (!(entry.flags & (IDS_SLOT_REF_TOP | IDS_SLOT_REF_BOTTOM))) continue;
+      references++;
+      if (entry.flags & IDS_SLOT_LONG_TERM) cover("long_term_reference");
+    }
+    if (references >= 3) cover("three_or_more_references");
+    if (job.stream_addr % 16) cover("stream_unaligned");
+    if ((job.pitch & (job.pitch - 1)) == 0 && job.pitch > job.width_mbs * 16)
+      cover("pitch_pow2_above_width");
+    if (job.cur_slot >= 8) cover("slot_above_7");
+  }
+  job.done = true;
+  head_++;
+  records_++;
+  if (!job.expect_reject) decoded_mbs_ += uint64_t(job.width_mbs) * job.height_mbs;
+}
+
+// ----------------------------------------------------------------------------
+// Output order and buffers
+// ----------------------------------------------------------------------------
+void Host::drain_outputs() {
+  while (!pending_outputs_.empty()) {
+    const DpbPicture &picture = pending_outputs_.front();
+    const Job        &job     = jobs_[picture.index];
+    if (!job.done) break;
+    compare_frame(picture, job);
+    buffers_[job.buffer].output_wait = false;
+    pending_outputs_.pop_front();
+  }
+}
+
+}  // namespace harness

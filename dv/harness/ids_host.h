@@ -1,0 +1,226 @@
+// ============================================================================
+// ids_host.h : host driver, buffers, descriptors and frame checks
+// ============================================================================
+#pragma once
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "ids_bench.h"
+#include "ids_dpb.h"
+#include "ids_syntax.h"
+
+namespace harness {
+
+struct HostOptions {
+  std::string stream_path;
+  std::string golden_path;
+  std::string mb_types_path;
+  std::string dump_path;
+  std::string scenario       = "decode";  // decode, reject, reset-hard, reset-soft
+  bool        pow2_pitch     = false;
+  bool        lifo_buffers   = true;
+  int         queue_depth    = 1;
+  int         max_pictures   = -1;
+  int         reset_picture  = 1;
+  uint64_t    reset_cycles   = 3000;
+  uint64_t    reset_beats    = 40;
+  uint64_t    hang_cycles    = 100000;
+  uint64_t    mb_cycle_limit = 4000;
+  uint64_t    seed           = 1;
+  bool        reject_then_decode = false;
+  bool        allow_errors       = false;  // damaged stream, the golden is the model's
+  int         motion_write_error = -1; // picture whose first motion beat gets SLVERR
+  double      target_cycles      = 0;  // cycles per macroblock, 0 for none
+  double      target_ref_bytes   = 0;  // reference bytes per inter macroblock
+};
+
+// One coded picture of the stream
+struct CodedPicture {
+  std::vector<uint8_t>     bytes;  // slice NAL units, Annex B
+  std::vector<SliceHeader> slices;
+  Sps                      sps;
+  Pps                      pps;
+  char                     type = 'I';
+};
+
+struct FrameBuffer {
+  uint64_t luma        = 0;
+  uint64_t chroma      = 0;
+  uint64_t motion      = 0;
+  bool     in_dpb      = false;
+  bool     output_wait = false;
+  int      busy_until  = -1;  // last job that lists it
+};
+
+struct SlotEntry {
+  uint32_t flags       = 0;
+  uint32_t frame_num   = 0;
+  int32_t  poc_top     = 0;
+  int32_t  poc_bottom  = 0;
+  uint64_t luma_base   = 0;
+  uint64_t chroma_base = 0;
+  uint64_t motion_base = 0;
+};
+
+// One descriptor handed to the block
+struct Job {
+  int                              picture = -1;  // coded picture, -1 for synthetic
+  int                              ring_entry = 0;
+  uint32_t                         tag        = 0;
+  uint32_t                         cur_slot   = 0;
+  int                              buffer     = -1;
+  DpbPicture                       dpb_entry;
+  PocState                         poc_state;
+  std::array<SlotEntry, kSlotCount> table{};
+  std::vector<int>                 listed_buffers;
+
+  // Memory
+  uint64_t stream_addr = 0;
+  uint32_t stream_len  = 0;
+  uint64_t param_addr  = 0;
+  uint64_t dpb_addr    = 0;
+  uint64_t status_addr = 0;
+  uint32_t width_mbs   = 0;
+  uint32_t height_mbs  = 0;
+  uint32_t pitch       = 0;
+
+  // Expectations
+  bool     expect_reject  = false;
+  uint32_t expect_reason  = 0;
+  bool     expect_axi_err = false;
+  bool     no_set_up_read = false;
+  bool     clear_frame_mbs_only = false;
+  std::string cover_name;
+  uint64_t spill_offset   = 0;
+
+  // Progress
+  bool     status_written = false;
+  bool     done           = false;
+  uint64_t submit_cycle   = 0;
+  uint64_t start_cycle    = 0;
+  uint64_t end_cycle      = 0;
+  uint64_t ref_beats      = 0;
+  std::vector<uint8_t> luma_writes;
+  std::vector<uint8_t> chroma_writes;
+  std::vector<uint8_t> motion_writes;
+};
+
+class Host {
+ public:
+  Host(Bench &bench, const HostOptions &options);
+
+  bool        load_stream();
+  int         run();
+  std::string position();
+
+ private:
+  // Set-up
+  void     configure_block();
+  void     check_after_hardware_reset();
+  uint64_t allocate(uint64_t size, uint64_t align);
+  void     reset_host_state(bool queue_cleared);
+
+  // Decoding
+  bool run_decode(bool allow_reset);
+  bool try_submit(int picture);
+  void write_job(Job &job);
+  void ring_doorbell(int count);
+  bool wait_irq(bool allow_reset);
+  void service_irq();
+  void complete_job(Job &job);
+  void check_status_record(const Job &job);
+  void drain_outputs();
+  void compare_frame(const DpbPicture &picture, const Job &job);
+  void free_buffers();
+  bool final_checks();
+  void clear_counters();
+
+  // Memory checks
+  std::string check_access(const Access &access);
+  void        on_write_address(uint32_t id, uint64_t addr);
+  void        on_write_response(uint32_t id, uint64_t addr);
+  void        check_write_coverage(Job &job);
+  Job        *active_job();
+
+  // Scenarios
+  int  run_reject();
+  bool reject_case(int variant);
+  bool descriptor_error_case(bool status_align);
+  bool reset_in_picture(bool hard);
+  int  run_registers();
+  void queue_rejected(uint32_t tag);
+  void expect_register(const char *what, uint32_t addr, uint32_t expected, bool error);
+  void expect_write(const char *what, uint32_t addr, uint32_t data, uint32_t strb, bool error);
+
+  // Metrics and cover points
+  void cover(std::string point, uint64_t count = 1) {
+    for (char &c : point)
+      if (c == ' ') c = '_';
+    covers_[point] += count;
+  }
+  void load_mb_types();
+  void print_metrics();
+
+  Bench                     &bench_;
+  Report                    &report_;
+  HostOptions                options_;
+  std::mt19937_64            random_;
+
+  std::vector<uint8_t>       stream_;
+  std::vector<CodedPicture>  pictures_;
+  FILE                      *golden_ = nullptr;
+  FILE                      *dump_   = nullptr;
+
+  // Memory layout
+  uint64_t                   next_addr_   = 0;
+  uint64_t                   ring_base_   = 0;
+  uint64_t                   spill_base_  = 0;
+  std::array<uint64_t, 4>    param_addr_{};
+  std::array<uint64_t, 4>    dpb_addr_{};
+  std::array<uint64_t, 4>    status_addr_{};
+  std::array<uint64_t, 4>    stream_area_{};
+  uint64_t                   stream_area_size_ = 0;
+
+  // Host state
+  Dpb                        dpb_;
+  std::vector<FrameBuffer>   buffers_;
+  std::vector<int>           free_order_;
+  std::array<int, kSlotCount> slot_owner_{};  // decode index, -1 when free
+  std::vector<Job>           jobs_;
+  std::deque<DpbPicture>     pending_outputs_;
+  int                        tail_          = 0;
+  int                        queue_base_    = 0;  // queue count of the run's first job
+  int                        head_          = 0;
+  int                        first_open_    = 0;  // oldest job without status write
+  int                        outputs_done_  = 0;
+  uint64_t                   pic_done_seen_ = 0;
+  bool                       reset_fired_   = false;
+  bool                       soft_reset_    = false;
+  uint64_t                   writeback_beats_ = 0;
+  int                        width_mbs_     = 0;
+  int                        height_mbs_    = 0;
+  uint32_t                   pitch_         = 0;
+  uint64_t                   records_       = 0;
+  uint64_t                   decoded_mbs_   = 0;
+
+  // Metrics
+  uint64_t                   inter_mbs_     = 0;
+  bool                       have_mb_types_ = false;
+  uint64_t                   ref_beats_pb_  = 0;
+  std::map<std::string, uint64_t> covers_;
+  uint64_t                   ref_mark_      = 0;
+  uint64_t                   error_mark_    = 0;  // error responses before the run
+  uint32_t                   irq_seen_      = 0;
+  bool                       run_expects_errors_ = false;
+  bool                       host_only_     = false;
+  bool                       have_output_poc_ = false;
+  int                        last_output_poc_ = 0;
+};
+
+}  // namespace harness

@@ -1,0 +1,528 @@
+// ============================================================================
+// ids_host_checks.cpp : address, status record and frame checks
+// ============================================================================
+#include <algorithm>
+#include <cstdarg>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+#include "ids_host.h"
+#include "ids_regs.h"
+
+namespace harness {
+
+constexpr uint64_t kParamSetUpBytes = 0x120;
+constexpr uint64_t kPocTableOffset  = IDS_PARAM_POC_TABLE;
+constexpr uint64_t kPocTableBytes   = 0x400;
+constexpr uint64_t kDpbTableBytes   = IDS_NUM_SLOTS * IDS_DPB_SLOT_BYTES;
+constexpr uint64_t kSpillPerMbCol   = 2048;
+constexpr uint32_t kFullStrobe      = 0xFFFF;
+constexpr int      kShownMismatches = 4;
+
+static std::string format(const char *pattern, ...) __attribute__((format(printf, 1, 2)));
+static std::string format(const char *pattern, ...) {
+  char    text[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+static uint32_t get32(const uint8_t *data, size_t offset) {
+  uint32_t value = 0;
+  for (int i = 0; i < 4; ++i) value |= uint32_t(data[offset + i]) << (8 * i);
+  return value;
+}
+
+static bool is_reference(const SlotEntry &entry) {
+  return (entry.flags & IDS_SLOT_VALID) && (entry.flags & (IDS_SLOT_REF_TOP | IDS_SLOT_REF_BOTTOM));
+}
+
+// ----------------------------------------------------------------------------
+// Address checks
+// ----------------------------------------------------------------------------
+std::string Host::check_access(const Access &access) {
+  Job     *job   = active_job();
+  uint64_t begin = access.addr;
+  uint64_t end   = access.addr + uint64_t(kBeatBytes) * access.beats;
+  uint32_t id    = access.id;
+  auto inside = [&](uint64_t base, uint64_t size) { return begin >= base && end <= base + size; };
+  std::string picture = job ? format("picture %d", job->picture) : std::string("no open picture");
+  uint64_t luma_size  = job ? uint64_t(job->pitch) * job->height_mbs * 16 : 0;
+  uint64_t motion_size = job ? uint64_t(IDS_COL_RECORD_BYTES) * job->width_mbs * job->height_mbs : 0;
+
+  if (!access.write) {
+    if (id < 0x04) {
+      for (size_t k = first_open_; k < jobs_.size(); ++k) {
+        const Job &open = jobs_[k];
+        if (begin == ring_base_ + uint64_t(open.ring_entry) * IDS_DESC_BYTES && access.beats == 4)
+          return "";
+        if (open.no_set_up_read) continue;
+        if (inside(open.param_addr, kParamSetUpBytes) ||
+            inside(open.param_addr + kPocTableOffset, kPocTableBytes) ||
+            inside(open.dpb_addr, kDpbTableBytes))
+          return "";
+      }
+      return "set-up read outside every queued descriptor, parameter block and DPB table";
+    }
+    if (id < 0x08) {
+      if (!job) return "byte stream read with no open picture";
+      if (job->expect_reject) return "byte stream read for a rejected " + picture;
+      if (begin < job->stream_addr + job->stream_len && end > job->stream_addr) return "";
+      return "byte stream read outside the stream of " + picture;
+    }
+    if (id < 0x10) return "read on a write-back ID";
+    if (!job) return "read with no open picture";
+    if (id < 0x18) {
+      for (const SlotEntry &entry : job->table)
+        if (is_reference(entry) && inside(entry.motion_base, motion_size)) return "";
+      return "co-located read outside the motion buffers of the references of " + picture;
+    }
+    if (id < 0x20) {
+      if (!bench_.small) return "spill read in the large build";
+      if (inside(spill_base_, kSpillPerMbCol * job->width_mbs)) return "";
+      return "spill read outside the spill region";
+    }
+    if (access.beats != 4 && access.beats != 8) return "reference fill of neither 4 nor 8 beats";
+    if (access.beats == 8) cover("reference_fill_8_beats");
+    for (const SlotEntry &entry : job->table) {
+      if (!is_reference(entry)) continue;
+      if (inside(entry.luma_base, luma_size) || inside(entry.chroma_base, luma_size / 2)) return "";
+    }
+    return "reference fill outside the frame buffers of the references of " + picture;
+  }
+
+  // Write beats
+  if (!job) return "write with no open picture";
+  if (id < 0x04) {
+    if (access.strb != kFullStrobe) return "status write beat without every strobe";
+    if (inside(job->status_addr, IDS_STATUS_RECORD_BYTES)) return "";
+    return "status write outside the status record of " + picture;
+  }
+  if (id < 0x08) return "write on a byte stream ID";
+  const SlotEntry &own = job->table[job->cur_slot < kSlotCount ? job->cur_slot : 0];
+  if (id < 0x10) {
+    if (job->expect_reject) return "frame write for a rejected " + picture;
+    bool     luma  = inside(own.luma_base, luma_size);
+    bool     chroma = inside(own.chroma_base, luma_size / 2);
+    if (!luma && !chroma) return "frame write outside the current buffers of " + picture;
+    uint64_t offset = begin - (luma ? own.luma_base : own.chroma_base);
+    uint64_t column = offset % job->pitch;
+    uint64_t beat   = offset / kBeatBytes;
+    if (column >= uint64_t(job->width_mbs) * 16) {
+      if (access.strb != 0) return "frame write beyond the picture width with WSTRB set";
+      cover("writeback_strobe_zero");
+      return "";
+    }
+    if (access.strb != kFullStrobe) return "frame write inside the width without every strobe";
+    std::vector<uint8_t> &writes = luma ? job->luma_writes : job->chroma_writes;
+    if (beat < writes.size() && writes[beat] < 255) writes[beat]++;
+    writeback_beats_++;
+    return "";
+  }
+  if (access.strb != kFullStrobe) return "write beat without every strobe";
+  if (id < 0x18) {
+    if (job->expect_reject) return "co-located write for a rejected " + picture;
+    if (!inside(own.motion_base, motion_size))
+      return "co-located write outside the current motion buffer of " + picture;
+    uint64_t beat = (begin - own.motion_base) / kBeatBytes;
+    if (job->motion_writes[beat] < 255) job->motion_writes[beat]++;
+    return "";
+  }
+  if (id < 0x20) {
+    if (!bench_.small) return "spill write in the large build";
+    if (inside(spill_base_, kSpillPerMbCol * job->width_mbs)) return "";
+    return "spill write outside the spill region";
+  }
+  return "write on a reference fill ID";
+}
+
+void Host::on_write_address(uint32_t id, uint64_t addr) {
+  if (id >= 0x04) return;
+  int pending = bench_.memory.outstanding_writes_in(0x08, 0x17);
+  if (pending)
+    bench_.memory.violation(format("status AW to 0x%llx issued with %d frame or co-located writes "
+                                   "without their B response",
+                                   (unsigned long long)addr, pending));
+}
+
+void Host::on_write_response(uint32_t id, uint64_t addr) {
+  Job *job = active_job();
+  if (id >= 0x04 || !job || addr != job->status_addr) return;
+  job->status_written = true;
+  job->end_cycle      = bench_.cycle;
+  job->ref_beats      = bench_.memory.read_beats[3] - ref_mark_;
+  ref_mark_           = bench_.memory.read_beats[3];
+  if (job->picture >= 0 && pictures_[job->picture].type != 'I') ref_beats_pb_ += job->ref_beats;
+  check_write_coverage(*job);
+  writeback_beats_ = 0;
+  first_open_++;
+  if (first_open_ < int(jobs_.size())) {
+    Job &next       = jobs_[first_open_];
+    next.start_cycle = std::max(next.submit_cycle, bench_.cycle);
+  }
+}
+
+// Every byte of the width is written exactly once, every motion record too
+void Host::check_write_coverage(Job &job) {
+  if (job.expect_reject) return;
+  struct Plane {
+    const char                 *name;
+    const std::vector<uint8_t> &writes;
+    uint32_t                    rows;
+    uint32_t                    rows_per_mb;
+  };
+  uint32_t beats_per_row = job.pitch / 16;
+  Plane    planes[] = {{"luma", job.luma_writes, job.height_mbs * 16, 16},
+                       {"chroma", job.chroma_writes, job.height_mbs * 8, 8}};
+  for (const Plane &plane : planes) {
+    uint64_t missing = 0, repeated = 0;
+    std::string first;
+    for (uint32_t row = 0; row < plane.rows; ++row) {
+      for (uint32_t mb_x = 0; mb_x < job.width_mbs; ++mb_x) {
+        uint8_t count = plane.writes[size_t(row) * beats_per_row + mb_x];
+        if (count == 1) continue;
+        (count == 0 ? missing : repeated)++;
+        if (first.empty())
+          first = format("first at MB (%u, %u) row %u, written %u times", mb_x,
+                         row / plane.rows_per_mb, row, count);
+      }
+    }
+    if (missing || repeated)
+      report_.fail(format("picture %d %s: %llu 16-byte row segments never written, %llu written "
+                          "more than once, %s",
+                          job.picture, plane.name, (unsigned long long)missing,
+                          (unsigned long long)repeated, first.c_str()));
+  }
+  uint64_t missing = 0, repeated = 0;
+  size_t   first   = SIZE_MAX;
+  for (size_t beat = 0; beat < job.motion_writes.size(); ++beat) {
+    if (job.motion_writes[beat] == 1) continue;
+    (job.motion_writes[beat] == 0 ? missing : repeated)++;
+    if (first == SIZE_MAX) first = beat;
+  }
+  if (missing || repeated)
+    report_.fail(format("picture %d co-located records: %llu beats never written, %llu written more "
+                        "than once, first in MB %zu",
+                        job.picture, (unsigned long long)missing, (unsigned long long)repeated,
+                        first / (IDS_COL_RECORD_BYTES / 16)));
+}
+
+// ----------------------------------------------------------------------------
+// Status record
+// ----------------------------------------------------------------------------
+void Host::check_status_record(const Job &job) {
+  uint8_t record[IDS_STATUS_RECORD_BYTES];
+  bench_.memory.read_bytes(job.status_addr, record, sizeof record);
+  std::vector<uint32_t> expected(IDS_STATUS_RECORD_BYTES / 4, 0);
+  std::vector<bool>     ignore(IDS_STATUS_RECORD_BYTES / 4, false);
+
+  expected[0x0C / 4] = job.tag;
+  ignore[0x28 / 4]   = true;
+  if (job.expect_reject) {
+    expected[0x00 / 4] = IDS_RESULT_DONE | IDS_RESULT_REJECTED | IDS_RESULT_ERROR;
+    expected[0x04 / 4] = (1u << IDS_ERR_REJECT) | (job.expect_axi_err ? 1u << IDS_ERR_AXI : 0);
+    expected[0x08 / 4] = job.expect_reason;
+  } else {
+    const CodedPicture &coded  = pictures_[job.picture];
+    const SliceHeader  &header = coded.slices[0];
+    expected[0x00 / 4]         = IDS_RESULT_DONE | (job.expect_axi_err ? IDS_RESULT_ERROR : 0);
+    expected[0x04 / 4]         = job.expect_axi_err ? 1u << IDS_ERR_AXI : 0;
+    expected[0x10 / 4]         = uint32_t(job.dpb_entry.top_poc);
+    expected[0x14 / 4]         = uint32_t(job.dpb_entry.bottom_poc);
+    expected[0x18 / 4] = uint32_t(header.frame_num) | uint32_t(header.nal_ref_idc) << 16 |
+                         (header.idr ? IDS_PIC_INFO_IDR : 0);
+    uint32_t stored  = uint32_t(std::min<size_t>(header.mmco.size(), IDS_MAX_MMCO));
+    uint32_t marking = (header.no_output_of_prior_pics ? IDS_MARKING_NO_OUTPUT : 0) |
+                       (header.long_term_reference ? IDS_MARKING_LONG_TERM_REF : 0) |
+                       (header.adaptive_marking ? IDS_MARKING_ADAPTIVE : 0) |
+                       (header.mmco.size() > IDS_MAX_MMCO ? IDS_MARKING_OVERFLOW : 0) | stored << 8;
+    expected[0x1C / 4] = marking;
+    expected[0x20 / 4] = uint32_t(coded.slices.size());
+
+    // A damaged stream may flag errors, conceal and drop slices; the frame
+    // comparison against the model decides
+    if (options_.allow_errors) {
+      uint32_t result = get32(record, 0x00);
+      if ((result & ~IDS_RESULT_ERROR) != IDS_RESULT_DONE ||
+          bool(result & IDS_RESULT_ERROR) != (get32(record, 0x04) != 0))
+        report_.fail(format("picture %d status record RESULT 0x%08x with ERR_FLAGS 0x%08x",
+                            job.picture, result, get32(record, 0x04)));
+      if (get32(record, 0x04) & (1u << IDS_ERR_REJECT))
+        report_.fail(format("picture %d status record flags a rejection", job.picture));
+      if (get32(record, 0x04)) cover("damaged_picture_flagged");
+      ignore[0x00 / 4] = ignore[0x04 / 4] = ignore[0x20 / 4] = ignore[0x24 / 4] = true;
+    }
+    for (uint32_t k = 0; k < stored; ++k) {
+      const Mmco &mmco = header.mmco[k];
+      uint32_t    arg1 = 0, arg0 = 0;
+      if (mmco.op == 1 || mmco.op == 3) arg0 = uint32_t(mmco.difference_of_pic_nums_minus1);
+      if (mmco.op == 2) arg0 = uint32_t(mmco.long_term_pic_num);
+      if (mmco.op == 3 || mmco.op == 6) arg1 = uint32_t(mmco.long_term_frame_idx);
+      if (mmco.op == 4) arg1 = uint32_t(mmco.max_long_term_frame_idx_plus1);
+      expected[(0x40 + 8 * k) / 4]     = uint32_t(mmco.op) | arg1 << 8;
+      expected[(0x40 + 8 * k + 4) / 4] = arg0;
+    }
+  }
+
+  static const char *kNames[] = {"RESULT",     "ERR_FLAGS", "REJECT_REASON", "TAG",
+                                 "POC_TOP",    "POC_BOTTOM", "PIC_INFO",     "MARKING",
+                                 "SLICE_COUNT", "CONCEALED", "CYCLES"};
+  for (size_t word = 0; word < expected.size(); ++word) {
+    uint32_t value = get32(record, word * 4);
+    if (ignore[word] && word != 0x28 / 4) {
+      if (value == 0xEEEEEEEE)
+        report_.fail(format("picture %d status record word 0x%02zx not written", job.picture, word * 4));
+      continue;
+    }
+    if (ignore[word]) {
+      if (value == 0 || value == 0xEEEEEEEE)
+        report_.fail(format("picture %d status record CYCLES reads 0x%08x", job.picture, value));
+      continue;
+    }
+    if (value == expected[word]) continue;
+    std::string name = word < 11 ? kNames[word]
+                       : (word >= 0x40 / 4 && word < 0xA0 / 4)
+                           ? format("MMCO entry %zu", (word * 4 - 0x40) / 8)
+                           : format("reserved word at 0x%02zx", word * 4);
+    report_.fail(format("picture %d (tag 0x%x) status record %s: expected 0x%08x, read 0x%08x",
+                        job.picture, job.tag, name.c_str(), expected[word], value));
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Frame comparison against the golden decode
+// ----------------------------------------------------------------------------
+void Host::compare_frame(const DpbPicture &picture, const Job &job) {
+  const Sps &sps       = pictures_[job.picture].sps;
+  int        width     = sps.crop_width();
+  int        height    = sps.crop_height();
+  int        unit_y    = 2 * (sps.frame_mbs_only ? 1 : 2);
+  int        left      = 2 * sps.crop_left;
+  int        top       = unit_y * sps.crop_top;
+  size_t     luma_size = size_t(width) * height;
+  size_t     frame     = luma_size * 3 / 2;
+  int        output    = outputs_done_++;
+  char       type      = pictures_[job.picture].type;
+
+  // Display order: POC rises from one output to the next inside an IDR period
+  const SliceHeader &first_slice = pictures_[job.picture].slices[0];
+  if (first_slice.idr || picture.mmco5) have_output_poc_ = false;
+  if (have_output_poc_ && picture.poc() <= last_output_poc_)
+    report_.fail(format("host output order: POC %d output after POC %d", picture.poc(),
+                        last_output_poc_));
+  have_output_poc_ = true;
+  last_output_poc_ = picture.poc();
+  if (host_only_) {
+    return;
+  }
+
+  const SlotEntry     &own = job.table[job.cur_slot];
+  std::vector<uint8_t> actual(frame);
+  for (int y = 0; y < height; ++y)
+    bench_.memory.read_bytes(own.luma_base + uint64_t(y + top) * job.pitch + left,
+                             &actual[size_t(y) * width], width);
+  std::vector<uint8_t> row(static_cast<size_t>(width));
+  for (int y = 0; y < height / 2; ++y) {
+    bench_.memory.read_bytes(own.chroma_base + uint64_t(y + top / 2) * job.pitch + left, row.data(),
+                             width);
+    for (int x = 0; x < width / 2; ++x) {
+      actual[luma_size + size_t(y) * (width / 2) + x]                 = row[2 * x];
+      actual[luma_size + luma_size / 4 + size_t(y) * (width / 2) + x] = row[2 * x + 1];
+    }
+  }
+  if (dump_) std::fwrite(actual.data(), 1, frame, dump_);
+  if (!golden_) return;
+
+  std::vector<uint8_t> golden(frame);
+  if (std::fread(golden.data(), 1, frame, golden_) != frame) {
+    report_.fail(format("output %d (picture %d): the golden decode has no such frame", output,
+                        job.picture));
+    return;
+  }
+
+  // Mismatches by macroblock
+  std::vector<int> bad_mbs;
+  std::string      detail;
+  int              shown = 0;
+  auto             check = [&](size_t index, int x, int y, const char *plane, int mb_size) {
+    if (actual[index] == golden[index]) return;
+    int mb_x = (x + (mb_size == 16 ? left : left / 2)) / mb_size;
+    int mb_y = (y + (mb_size == 16 ? top : top / 2)) / mb_size;
+    int mb   = mb_y * int(job.width_mbs) + mb_x;
+    if (std::find(bad_mbs.begin(), bad_mbs.end(), mb) == bad_mbs.end()) {
+      bad_mbs.push_back(mb);
+      if (shown++ < kShownMismatches)
+        detail += format(" [MB %d (%d, %d) %s (%d, %d): expected %u, actual %u]", mb, mb_x, mb_y,
+                         plane, x, y, golden[index], actual[index]);
+    }
+  };
+  for (int y = 0; y < height; ++y)
+    for (int x = 0; x < width; ++x) check(size_t(y) * width + x, x, y, "Y", 16);
+  for (int y = 0; y < height / 2; ++y)
+    for (int x = 0; x < width / 2; ++x) {
+      check(luma_size + size_t(y) * (width / 2) + x, x, y, "Cb", 8);
+      check(luma_size + luma_size / 4 + size_t(y) * (width / 2) + x, x, y, "Cr", 8);
+    }
+  if (!bad_mbs.empty())
+    report_.fail(format("output frame %d (picture %d, type %c, POC %d): %zu of %u MBs differ from "
+                        "the golden decode%s",
+                        output, job.picture, type, picture.poc(), bad_mbs.size(),
+                        job.width_mbs * job.height_mbs, detail.c_str()));
+}
+
+// ----------------------------------------------------------------------------
+// End of run
+// ----------------------------------------------------------------------------
+void Host::clear_counters() {
+  uint32_t counters[] = {IDS_BUSY_CYCLES, IDS_MB_COUNT, IDS_PIC_COUNT};
+  for (uint32_t addr : counters) bench_.apb_write(addr, 0);
+  for (uint32_t c = 0; c < IDS_NUM_ERR; ++c) bench_.apb_write(IDS_ERR_COUNT(c), 0);
+  for (uint32_t c = 0; c < IDS_NUM_ERR; ++c) {
+    uint32_t value = bench_.apb_read(IDS_ERR_COUNT(c));
+    if (value) report_.fail(format("ERR_COUNT%u reads %u after a clearing write", c, value));
+  }
+  if (bench_.apb_read(IDS_PIC_COUNT)) report_.fail("PIC_COUNT not cleared by a write");
+}
+
+bool Host::final_checks() {
+  if (golden_) {
+    const Sps &sps   = pictures_[0].sps;
+    long       frame = long(sps.crop_width()) * sps.crop_height() * 3 / 2;
+    std::fseek(golden_, 0, SEEK_END);
+    long frames = std::ftell(golden_) / frame;
+    bool all    = options_.max_pictures <= 0 || options_.max_pictures >= int(pictures_.size());
+    if (all && frames != outputs_done_)
+      report_.fail(format("%d frames output, the golden decode has %ld", outputs_done_, frames));
+  }
+
+  if (host_only_) return !report_.failed();
+
+  uint32_t pic_count = bench_.apb_read(IDS_PIC_COUNT);
+  uint32_t mb_count  = bench_.apb_read(IDS_MB_COUNT);
+  uint32_t busy      = bench_.apb_read(IDS_BUSY_CYCLES);
+  uint32_t status    = bench_.apb_read(IDS_STATUS);
+  uint32_t head      = bench_.apb_read(IDS_QUEUE_HEAD);
+  if (pic_count != records_)
+    report_.fail(format("PIC_COUNT %u, %llu status records written", pic_count,
+                        (unsigned long long)records_));
+  if (mb_count != decoded_mbs_)
+    report_.fail(format("MB_COUNT %u, %llu macroblocks decoded", mb_count,
+                        (unsigned long long)decoded_mbs_));
+  if (records_ && busy == 0) report_.fail("BUSY_CYCLES is zero after decoding");
+  for (uint32_t c = 0; c < IDS_NUM_ERR; ++c) {
+    uint32_t value    = bench_.apb_read(IDS_ERR_COUNT(c));
+    uint64_t expected = c == IDS_ERR_AXI ? bench_.memory.error_responses - error_mark_ : 0;
+    bool     stream_error = c != IDS_ERR_AXI && c != IDS_ERR_REJECT;
+    if (options_.allow_errors && stream_error) continue;
+    if (value != expected)
+      report_.fail(format("ERR_COUNT%u reads %u, expected %llu", c, value,
+                          (unsigned long long)expected));
+  }
+  if (status != IDS_STATUS_QUEUE_EMPTY)
+    report_.fail(format("STATUS 0x%08x at the end, expected idle and empty (0x8)", status));
+  if (head != (uint32_t(tail_) & IDS_QUEUE_COUNT_MASK))
+    report_.fail(format("QUEUE_HEAD %u at the end, QUEUE_TAIL %d", head, tail_ & 7));
+  for (int i = 0; i < 4; ++i) bench_.tick();
+  if (!bench_.memory.idle()) report_.fail("AXI transactions outstanding at the end");
+  if (bench_.irq()) report_.fail("irq high at the end with every cause cleared");
+  return !report_.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Metrics
+// ----------------------------------------------------------------------------
+// Reads ffmpeg's "-debug mb_type" log: one character per macroblock, where
+// P, A, i and I mark intra macroblocks.
+void Host::load_mb_types() {
+  if (options_.mb_types_path.empty()) return;
+  std::ifstream file(options_.mb_types_path);
+  if (!file) {
+    report_.fail("cannot open macroblock type log " + options_.mb_types_path);
+    return;
+  }
+  std::string line;
+  char        type   = 'I';
+  bool        header = false;
+  while (std::getline(file, line)) {
+    size_t at = line.find("New frame, type: ");
+    if (at != std::string::npos) {
+      type   = line[at + 17];
+      header = true;
+      continue;
+    }
+    size_t close = line.find("] ");
+    if (close == std::string::npos || type == 'I') continue;
+    std::string rest = line.substr(close + 2);
+    size_t      pos  = rest.find_first_not_of(' ');
+    if (pos == std::string::npos || !std::isdigit(static_cast<unsigned char>(rest[pos]))) continue;
+    if (header) {
+      header = false;
+      continue;
+    }
+    pos = rest.find(' ', pos);
+    if (pos == std::string::npos) continue;
+    for (size_t cell = pos + 1; cell < rest.size(); cell += 3) {
+      char mark = rest[cell];
+      if (mark == ' ') continue;
+      if (mark != 'P' && mark != 'A' && mark != 'i' && mark != 'I') inter_mbs_++;
+    }
+  }
+  have_mb_types_ = true;
+}
+
+void Host::print_metrics() {
+  uint64_t cycles[3] = {0, 0, 0}, mbs[3] = {0, 0, 0};
+  uint64_t first = UINT64_MAX, last = 0, total_mbs = 0;
+  int      done  = 0;
+  for (const Job &job : jobs_) {
+    if (!job.status_written || job.picture < 0 || job.expect_reject) continue;
+    int kind = pictures_[job.picture].type == 'I' ? 0 : pictures_[job.picture].type == 'P' ? 1 : 2;
+    uint64_t picture_mbs = uint64_t(job.width_mbs) * job.height_mbs;
+    cycles[kind] += job.end_cycle - job.start_cycle;
+    mbs[kind] += picture_mbs;
+    first = std::min(first, job.submit_cycle);
+    last  = std::max(last, job.end_cycle);
+    total_mbs += picture_mbs;
+    done++;
+  }
+  auto ratio = [](uint64_t a, uint64_t b) { return b ? double(a) / double(b) : 0.0; };
+  std::string text = format("metrics: %d pictures, %llu MBs", done, (unsigned long long)total_mbs);
+  if (done) {
+    text += format(", cycles/MB %.1f (I %.1f, P %.1f, B %.1f)", ratio(last - first, total_mbs),
+                   ratio(cycles[0], mbs[0]), ratio(cycles[1], mbs[1]), ratio(cycles[2], mbs[2]));
+  }
+  bool   complete   = done == int(pictures_.size());
+  double per_mb     = ratio(last - first, total_mbs);
+  double ref_per_mb = ratio(ref_beats_pb_ * 16, inter_mbs_);
+  if (have_mb_types_ && inter_mbs_ && complete)
+    text += format(", reference bytes/inter MB %.1f", ref_per_mb);
+  text += format(", read occupancy mean %.2f peak %d",
+                 ratio(bench_.memory.reads_busy_sum, bench_.memory.cycle), bench_.memory.reads_peak);
+  report_.info(text);
+
+  // Targets, measured only on a complete run
+  if (options_.target_cycles > 0 || options_.target_ref_bytes > 0) {
+    if (!complete) {
+      report_.fail("targets not measured, the run did not complete");
+    } else {
+      if (options_.target_cycles > 0 && per_mb > options_.target_cycles)
+        report_.fail(format("target missed: %.1f cycles per macroblock, target %.0f", per_mb,
+                            options_.target_cycles));
+      if (options_.target_ref_bytes > 0 && (!have_mb_types_ || !inter_mbs_))
+        report_.fail("reference bytes per inter macroblock not measured, no inter macroblock");
+      else if (options_.target_ref_bytes > 0 && ref_per_mb > options_.target_ref_bytes)
+        report_.fail(format("target missed: %.1f reference bytes per inter macroblock, target %.0f",
+                            ref_per_mb, options_.target_ref_bytes));
+    }
+  }
+
+  if (bench_.memory.reordered_reads) cover("reads_reordered", bench_.memory.reordered_reads);
+  std::string points = "cover:";
+  for (const auto &entry : covers_) points += format(" %s=%llu", entry.first.c_str(), (unsigned long long)entry.second);
+  report_.info(points);
+}
+
+}  // namespace harness

@@ -1,0 +1,423 @@
+// ============================================================================
+// ids_memory.cpp : AXI4 memory model with protocol and address checks
+// ============================================================================
+#include "ids_memory.h"
+
+#include <cstring>
+#include <sstream>
+
+namespace harness {
+
+constexpr uint64_t kPageBytes    = 4096;
+constexpr uint32_t kBurstIncr    = 1;
+constexpr uint32_t kSizeBeat     = 4;
+constexpr uint32_t kMaxBurstLen  = 15;
+constexpr size_t   kViolationCap = 50;
+
+AxiMemory::AxiMemory(const MemoryConfig &config) : config_(config), random_(config.seed) {}
+
+int AxiMemory::id_class(uint32_t id) {
+  if (id < 0x08) return 0;
+  if (id < 0x10) return 1;
+  if (id < 0x20) return 2;
+  return 3;
+}
+
+// ----------------------------------------------------------------------------
+// Contents
+// ----------------------------------------------------------------------------
+uint8_t *AxiMemory::page(uint64_t addr) {
+  uint64_t key = addr / kPageBytes;
+  auto     it  = pages_.find(key);
+  if (it == pages_.end()) {
+    std::unique_ptr<uint8_t[]> data(new uint8_t[kPageBytes]);
+    std::memset(data.get(), 0, kPageBytes);
+    it = pages_.emplace(key, std::move(data)).first;
+  }
+  return it->second.get();
+}
+
+uint8_t AxiMemory::byte(uint64_t addr) const {
+  auto it = pages_.find(addr / kPageBytes);
+  return it == pages_.end() ? 0 : it->second[addr % kPageBytes];
+}
+
+void AxiMemory::write_bytes(uint64_t addr, const uint8_t *data, size_t size) {
+  for (size_t i = 0; i < size; ++i) page(addr + i)[(addr + i) % kPageBytes] = data[i];
+}
+
+void AxiMemory::read_bytes(uint64_t addr, uint8_t *data, size_t size) const {
+  for (size_t i = 0; i < size; ++i) data[i] = byte(addr + i);
+}
+
+void AxiMemory::fill(uint64_t addr, size_t size, uint8_t value) {
+  for (size_t i = 0; i < size; ++i) page(addr + i)[(addr + i) % kPageBytes] = value;
+}
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+void AxiMemory::violation(const std::string &text) {
+  if (violations.size() < kViolationCap) {
+    std::ostringstream line;
+    line << "cycle " << cycle << ": " << text;
+    violations.push_back(line.str());
+  }
+}
+
+bool AxiMemory::chance(int percent) {
+  if (percent >= 100) return true;
+  return int(random_() % 100) < percent;
+}
+
+int AxiMemory::latency() {
+  if (config_.latency_max <= config_.latency_min) return config_.latency_min;
+  return config_.latency_min + int(random_() % uint64_t(config_.latency_max - config_.latency_min + 1));
+}
+
+uint32_t AxiMemory::error_resp(uint64_t addr, uint32_t beats, bool write) const {
+  uint64_t end = addr + uint64_t(beats) * kBeatBytes;
+  for (const ErrorRange &range : error_ranges) {
+    if ((write ? range.write : range.read) && addr < range.base + range.size && end > range.base)
+      return range.resp;
+  }
+  return 0;
+}
+
+void AxiMemory::check_burst(bool write, uint32_t id, uint64_t addr, uint32_t len, uint32_t size,
+                            uint32_t burst) {
+  std::ostringstream text;
+  const char        *name = write ? "AW" : "AR";
+  text << std::hex << name << " id 0x" << id << " addr 0x" << addr << std::dec << " len " << len;
+  if (burst != kBurstIncr) violation(text.str() + ": burst type is not INCR");
+  if (size != kSizeBeat) violation(text.str() + ": size is not 16 bytes");
+  if (len > kMaxBurstLen) violation(text.str() + ": longer than 16 beats");
+  if (addr % kBeatBytes) violation(text.str() + ": address not aligned to the beat");
+  uint64_t bytes = uint64_t(len + 1) * kBeatBytes;
+  if ((addr % kPageBytes) + bytes > kPageBytes) violation(text.str() + ": crosses a 4 KB boundary");
+  if (bytes & (bytes - 1)) violation(text.str() + ": length is not 1, 2, 4, 8 or 16 beats");
+  else if (addr % bytes) violation(text.str() + ": not aligned to its own size");
+  if (id > 0x3F) violation(text.str() + ": ID above 0x3F");
+
+  // Outstanding transactions per ID
+  if (write) {
+    bool writeback = (id >= 0x08 && id < 0x10);
+    if (writeback) {
+      if (class_writes_[1] >= 16) violation(text.str() + ": more than 16 write-back bursts outstanding");
+      if (last_writeback_id_ >= 0 && int(id) != 0x08 + ((last_writeback_id_ - 0x08 + 1) % 8))
+        violation(text.str() + ": write-back IDs not used in turn");
+      last_writeback_id_ = int(id);
+    } else if (id_writes_[id] > 0) {
+      violation(text.str() + ": second write outstanding on one ID");
+    }
+  } else if (id_reads_[id] > 0) {
+    violation(text.str() + ": second read outstanding on one ID");
+  }
+
+  // Reads are checked per burst, write beats with their strobes
+  if (!check || write) return;
+  Access access;
+  access.write       = false;
+  access.id          = id;
+  access.addr        = addr;
+  access.beats       = len + 1;
+  access.strb        = 0xFFFF;
+  std::string result = check(access);
+  if (!result.empty()) violation(text.str() + ": " + result);
+}
+
+// ----------------------------------------------------------------------------
+// Reset
+// ----------------------------------------------------------------------------
+void AxiMemory::reset() {
+  reads_.clear();
+  writes_.clear();
+  w_early_.clear();
+  responses_.clear();
+  reads_outstanding_  = 0;
+  writes_outstanding_ = 0;
+  r_active_           = false;
+  b_active_           = false;
+  have_last_          = false;
+  w_in_burst_         = false;
+  last_writeback_id_  = -1;
+  id_reads_.clear();
+  id_writes_.clear();
+  for (int &count : class_writes_) count = 0;
+  driven_             = AxiPorts();
+}
+
+// ----------------------------------------------------------------------------
+// Drive
+// ----------------------------------------------------------------------------
+void AxiMemory::drive(AxiPorts &ports) {
+  AxiPorts next = AxiPorts();
+
+  next.awready = chance(config_.ready_percent);
+  next.wready  = chance(config_.ready_percent);
+  next.arready = chance(config_.ready_percent);
+
+  // Read data: hold an unaccepted beat, else pick a burst and a beat
+  if (driven_.rvalid && !r_fire_) {
+    std::memcpy(next.rdata, driven_.rdata, kBeatBytes);
+    next.rvalid = true;
+    next.rid    = driven_.rid;
+    next.rresp  = driven_.rresp;
+    next.rlast  = driven_.rlast;
+  } else {
+    if (!r_active_) {
+      std::vector<uint32_t> ready_ids;
+      uint32_t              oldest_id    = 0;
+      uint64_t              oldest_ready = UINT64_MAX;
+      for (auto &entry : reads_) {
+        if (entry.second.empty() || entry.second.front().ready > cycle) continue;
+        ready_ids.push_back(entry.first);
+        if (entry.second.front().ready < oldest_ready) {
+          oldest_ready = entry.second.front().ready;
+          oldest_id    = entry.first;
+        }
+      }
+      if (!ready_ids.empty()) {
+        r_active_ = true;
+        r_id_     = config_.reorder ? ready_ids[random_() % ready_ids.size()] : oldest_id;
+        if (r_id_ != oldest_id) reordered_reads++;
+      }
+    }
+    if (r_active_ && chance(config_.valid_percent)) {
+      const ReadBurst &burst = reads_[r_id_].front();
+      next.rvalid            = true;
+      next.rid               = burst.id;
+      next.rresp             = burst.resp;
+      next.rlast             = (burst.sent + 1 == burst.beats);
+      if (burst.resp == 0) read_bytes(burst.addr + uint64_t(burst.sent) * kBeatBytes, next.rdata, kBeatBytes);
+    }
+  }
+
+  // Write responses
+  if (driven_.bvalid && !b_fire_) {
+    next.bvalid = true;
+    next.bid    = driven_.bid;
+    next.bresp  = driven_.bresp;
+  } else {
+    if (!b_active_) {
+      std::vector<uint32_t> ready_ids;
+      for (auto &entry : responses_) {
+        if (!entry.second.empty() && entry.second.front().ready <= cycle)
+          ready_ids.push_back(entry.first);
+      }
+      if (!ready_ids.empty()) {
+        b_active_ = true;
+        b_id_     = config_.reorder ? ready_ids[random_() % ready_ids.size()] : ready_ids.front();
+      }
+    }
+    if (b_active_ && chance(config_.valid_percent)) {
+      next.bvalid = true;
+      next.bid    = b_id_;
+      next.bresp  = responses_[b_id_].front().resp;
+    }
+  }
+
+  driven_         = next;
+  ports.awready   = next.awready;
+  ports.wready    = next.wready;
+  ports.arready   = next.arready;
+  ports.rvalid    = next.rvalid;
+  ports.rid       = next.rid;
+  ports.rresp     = next.rresp;
+  ports.rlast     = next.rlast;
+  std::memcpy(ports.rdata, next.rdata, kBeatBytes);
+  ports.bvalid    = next.bvalid;
+  ports.bid       = next.bid;
+  ports.bresp     = next.bresp;
+}
+
+// ----------------------------------------------------------------------------
+// Sample manager outputs
+// ----------------------------------------------------------------------------
+void AxiMemory::sample(const AxiPorts &ports, bool in_reset, bool check_reset) {
+  sampled_ = ports;
+  ar_fire_ = aw_fire_ = w_fire_ = r_fire_ = b_fire_ = false;
+
+  if (in_reset) {
+    if (check_reset && (ports.awvalid || ports.wvalid || ports.arvalid || ports.rready || ports.bready))
+      violation("a valid or ready is driven during reset");
+    have_last_ = false;
+    return;
+  }
+
+  if (require_ready && (!ports.rready || !ports.bready))
+    violation("RREADY or BREADY low out of reset");
+
+  // No new request after a soft reset request
+  if (forbid_new_requests) {
+    bool ar_pending = have_last_ && last_.arvalid && !last_.arready;
+    bool aw_pending = have_last_ && last_.awvalid && !last_.awready;
+    if (ports.arvalid && !ar_pending) violation("new AR after the soft reset request");
+    if (ports.awvalid && !aw_pending) violation("new AW after the soft reset request");
+  }
+
+  // W beats of a burst come without gaps
+  if (w_in_burst_ && !ports.wvalid) violation("gap in WVALID inside a write burst");
+
+  // Valid stays asserted with a stable payload until accepted
+  if (have_last_) {
+    if (last_.arvalid && !last_.arready) {
+      if (!ports.arvalid || ports.arid != last_.arid || ports.araddr != last_.araddr ||
+          ports.arlen != last_.arlen)
+        violation("AR changed or dropped before it was accepted");
+    }
+    if (last_.awvalid && !last_.awready) {
+      if (!ports.awvalid || ports.awid != last_.awid || ports.awaddr != last_.awaddr ||
+          ports.awlen != last_.awlen)
+        violation("AW changed or dropped before it was accepted");
+    }
+    if (last_.wvalid && !last_.wready) {
+      if (!ports.wvalid || ports.wstrb != last_.wstrb || ports.wlast != last_.wlast ||
+          std::memcmp(ports.wdata, last_.wdata, kBeatBytes) != 0)
+        violation("W changed or dropped before it was accepted");
+    }
+  }
+
+  ar_fire_ = ports.arvalid && driven_.arready;
+  aw_fire_ = ports.awvalid && driven_.awready;
+  w_fire_  = ports.wvalid && driven_.wready;
+  r_fire_  = driven_.rvalid && ports.rready;
+  b_fire_  = driven_.bvalid && ports.bready;
+
+  if (w_fire_) w_in_burst_ = !ports.wlast;
+
+  last_         = ports;
+  last_.arready = driven_.arready;
+  last_.awready = driven_.awready;
+  last_.wready  = driven_.wready;
+  have_last_    = true;
+}
+
+// ----------------------------------------------------------------------------
+// Clock
+// ----------------------------------------------------------------------------
+void AxiMemory::accept_beat(const Beat &beat) {
+  WriteBurst &burst = writes_.front();
+  uint64_t    addr  = burst.addr + uint64_t(burst.received) * kBeatBytes;
+  bool        last  = (burst.received + 1 == burst.beats);
+
+  if (beat.last != last) {
+    std::ostringstream text;
+    text << std::hex << "W to 0x" << addr << std::dec << ": WLAST " << beat.last << " on beat "
+         << burst.received << " of " << burst.beats;
+    violation(text.str());
+  }
+
+  bool allowed = true;
+  if (check) {
+    Access access;
+    access.write       = true;
+    access.id          = burst.id;
+    access.addr        = addr;
+    access.beats       = 1;
+    access.strb        = beat.strb;
+    std::string result = check(access);
+    if (!result.empty()) {
+      std::ostringstream text;
+      text << std::hex << "W id 0x" << burst.id << " addr 0x" << addr << " strb 0x" << beat.strb
+           << std::dec << ": " << result;
+      violation(text.str());
+      allowed = false;
+    }
+  }
+  if (allowed && burst.resp == 0) {
+    for (int i = 0; i < kBeatBytes; ++i)
+      if ((beat.strb >> i) & 1) page(addr + i)[(addr + i) % kPageBytes] = beat.data[i];
+  }
+  write_beats[id_class(burst.id)]++;
+
+  burst.received++;
+  if (burst.received == burst.beats) {
+    WriteResponse response;
+    response.id    = burst.id;
+    response.addr  = burst.addr;
+    response.ready = cycle + latency();
+    response.resp  = burst.resp;
+    responses_[burst.id].push_back(response);
+    writes_.pop_front();
+  }
+}
+
+void AxiMemory::clock() {
+  if (ar_fire_) {
+    check_burst(false, sampled_.arid, sampled_.araddr, sampled_.arlen, sampled_.arsize,
+                sampled_.arburst);
+    ReadBurst burst;
+    burst.id    = sampled_.arid;
+    burst.addr  = sampled_.araddr;
+    burst.beats = sampled_.arlen + 1;
+    burst.ready = cycle + latency();
+    burst.resp  = error_resp(burst.addr, burst.beats, false);
+    if (burst.resp) error_responses++;
+    reads_[burst.id].push_back(burst);
+    reads_outstanding_++;
+    id_reads_[burst.id]++;
+    if (reads_outstanding_ > config_.max_reads) {
+      std::ostringstream text;
+      text << reads_outstanding_ << " reads outstanding, above the limit of " << config_.max_reads;
+      violation(text.str());
+    }
+  }
+
+  if (r_fire_) {
+    ReadBurst &burst = reads_[r_id_].front();
+    read_beats[id_class(burst.id)]++;
+    burst.sent++;
+    if (burst.sent == burst.beats) {
+      reads_[r_id_].pop_front();
+      reads_outstanding_--;
+      id_reads_[r_id_]--;
+      r_active_ = false;
+    }
+  }
+
+  if (aw_fire_) {
+    check_burst(true, sampled_.awid, sampled_.awaddr, sampled_.awlen, sampled_.awsize,
+                sampled_.awburst);
+    WriteBurst burst;
+    burst.id    = sampled_.awid;
+    burst.addr  = sampled_.awaddr;
+    burst.beats = sampled_.awlen + 1;
+    burst.resp  = error_resp(burst.addr, burst.beats, true);
+    if (burst.resp) error_responses++;
+    writes_.push_back(burst);
+    writes_outstanding_++;
+    id_writes_[burst.id]++;
+    class_writes_[id_class(burst.id)]++;
+    if (on_write_address) on_write_address(burst.id, burst.addr);
+    if (writes_outstanding_ > config_.max_writes) violation("too many writes outstanding");
+  }
+
+  if (w_fire_) {
+    Beat beat;
+    std::memcpy(beat.data, sampled_.wdata, kBeatBytes);
+    beat.strb = sampled_.wstrb;
+    beat.last = sampled_.wlast;
+    w_early_.push_back(beat);
+  }
+  while (!w_early_.empty() && !writes_.empty()) {
+    accept_beat(w_early_.front());
+    w_early_.pop_front();
+  }
+
+  if (b_fire_) {
+    WriteResponse response = responses_[b_id_].front();
+    responses_[b_id_].pop_front();
+    writes_outstanding_--;
+    id_writes_[response.id]--;
+    class_writes_[id_class(response.id)]--;
+    b_active_ = false;
+    if (on_write_response) on_write_response(response.id, response.addr);
+  }
+
+  reads_busy_sum += uint64_t(reads_outstanding_);
+  if (reads_outstanding_ > reads_peak) reads_peak = reads_outstanding_;
+  cycle++;
+}
+
+}  // namespace harness

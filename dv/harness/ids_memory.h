@@ -1,0 +1,210 @@
+// ============================================================================
+// ids_memory.h : AXI4 memory model with protocol and address checks
+// ============================================================================
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+namespace harness {
+
+constexpr int kBeatBytes = 16;
+
+// Port values of one cycle, seen from the memory side
+struct AxiPorts {
+  // Manager outputs
+  bool     awvalid = false;
+  uint32_t awid    = 0;
+  uint64_t awaddr  = 0;
+  uint32_t awlen   = 0;
+  uint32_t awsize  = 0;
+  uint32_t awburst = 0;
+  bool     wvalid  = false;
+  uint8_t  wdata[kBeatBytes]{};
+  uint32_t wstrb   = 0;
+  bool     wlast   = false;
+  bool     bready  = false;
+  bool     arvalid = false;
+  uint32_t arid    = 0;
+  uint64_t araddr  = 0;
+  uint32_t arlen   = 0;
+  uint32_t arsize  = 0;
+  uint32_t arburst = 0;
+  bool     rready  = false;
+
+  // Memory outputs
+  bool     awready = false;
+  bool     wready  = false;
+  bool     bvalid  = false;
+  uint32_t bid     = 0;
+  uint32_t bresp   = 0;
+  bool     arready = false;
+  bool     rvalid  = false;
+  uint32_t rid     = 0;
+  uint8_t  rdata[kBeatBytes]{};
+  uint32_t rresp   = 0;
+  bool     rlast   = false;
+};
+
+struct MemoryConfig {
+  uint64_t seed            = 1;
+  int      latency_min     = 20;
+  int      latency_max     = 300;
+  int      ready_percent   = 70;   // chance of each ready per cycle
+  int      valid_percent   = 85;   // chance of R and B valid per cycle
+  bool     reorder         = true; // out of order across IDs
+  int      max_reads       = 32;   // outstanding read bursts
+  int      max_writes      = 64;   // sanity bound, above the 36 the ID rules allow
+};
+
+// One access as the address checker sees it: a whole read burst, or one
+// write beat with its strobes
+struct Access {
+  bool     write = false;
+  uint32_t id    = 0;
+  uint64_t addr  = 0;
+  uint32_t beats = 1;
+  uint32_t strb  = 0;
+};
+
+using AccessCheck = std::function<std::string(const Access &)>;
+
+struct ErrorRange {
+  uint64_t base  = 0;
+  uint64_t size  = 0;
+  bool     read  = true;
+  bool     write = true;
+  uint32_t resp  = 2;  // SLVERR
+};
+
+class AxiMemory {
+ public:
+  explicit AxiMemory(const MemoryConfig &config);
+
+  // Contents, 4 KB pages allocated on first touch
+  void    write_bytes(uint64_t addr, const uint8_t *data, size_t size);
+  void    read_bytes(uint64_t addr, uint8_t *data, size_t size) const;
+  void    fill(uint64_t addr, size_t size, uint8_t value);
+  uint8_t byte(uint64_t addr) const;
+
+  // Abandons every transaction (interface reset)
+  void reset();
+
+  // The write-back ID rotation starts again after a soft reset
+  void restart_writeback_ids() { last_writeback_id_ = -1; }
+
+  // Cycle: drive() before the edge, sample() with the manager outputs,
+  // clock() after the edge
+  void drive(AxiPorts &ports);
+  void sample(const AxiPorts &ports, bool in_reset, bool check_reset);
+  void clock();
+
+  void set_config(const MemoryConfig &config) { config_ = config; }
+  const MemoryConfig &config() const { return config_; }
+
+  AccessCheck             check;
+  std::vector<ErrorRange> error_ranges;
+  std::function<void(uint32_t id, uint64_t addr)> on_write_address;
+  std::function<void(uint32_t id, uint64_t addr)> on_write_response;
+
+  // Set from the cycle after a soft reset request: no new AR or AW
+  bool forbid_new_requests = false;
+  // RREADY and BREADY must be high in every cycle out of reset
+  bool require_ready       = true;
+
+  // Results
+  std::vector<std::string> violations;
+  uint64_t                 cycle            = 0;
+  uint64_t                 read_beats[4]    = {0, 0, 0, 0};  // by ID class
+  uint64_t                 write_beats[4]   = {0, 0, 0, 0};
+  uint64_t                 error_responses  = 0;
+  uint64_t                 reordered_reads  = 0;  // bursts returned ahead of an older one
+  uint64_t                 reads_busy_sum   = 0;  // outstanding reads summed over cycles
+  int                      reads_peak       = 0;
+
+  void violation(const std::string &text);
+
+  int  outstanding_reads() const { return reads_outstanding_; }
+  int  outstanding_writes_in(uint32_t first_id, uint32_t last_id) const {
+    int count = 0;
+    for (const auto &entry : id_writes_)
+      if (entry.first >= first_id && entry.first <= last_id) count += entry.second;
+    return count;
+  }
+  int  outstanding_writes() const { return writes_outstanding_; }
+  bool write_burst_open() const { return !writes_.empty() || w_in_burst_; }
+  bool idle() const { return reads_outstanding_ == 0 && writes_outstanding_ == 0 && w_early_.empty(); }
+  static int id_class(uint32_t id);
+
+ private:
+  struct ReadBurst {
+    uint32_t id;
+    uint64_t addr;
+    uint32_t beats;
+    uint32_t sent  = 0;
+    uint64_t ready = 0;
+    uint32_t resp  = 0;
+  };
+  struct WriteBurst {
+    uint32_t id;
+    uint64_t addr;
+    uint32_t beats;
+    uint32_t received = 0;
+    uint32_t resp     = 0;
+  };
+  struct WriteResponse {
+    uint32_t id;
+    uint64_t addr;
+    uint64_t ready;
+    uint32_t resp;
+  };
+  struct Beat {
+    uint8_t  data[kBeatBytes];
+    uint32_t strb;
+    bool     last;
+  };
+
+  uint32_t    error_resp(uint64_t addr, uint32_t beats, bool write) const;
+  void        check_burst(bool write, uint32_t id, uint64_t addr, uint32_t len, uint32_t size,
+                          uint32_t burst);
+  int         latency();
+  bool        chance(int percent);
+  void        accept_beat(const Beat &beat);
+  uint8_t    *page(uint64_t addr);
+
+  MemoryConfig                                       config_;
+  std::mt19937_64                                    random_;
+  std::map<uint64_t, std::unique_ptr<uint8_t[]>>     pages_;
+
+  std::map<uint32_t, std::deque<ReadBurst>>          reads_;
+  std::deque<WriteBurst>                             writes_;  // AW order, awaiting data
+  std::deque<Beat>                                   w_early_;
+  std::map<uint32_t, std::deque<WriteResponse>>      responses_;
+  int                                                reads_outstanding_  = 0;
+  int                                                writes_outstanding_ = 0;
+  int                                                class_writes_[4]    = {0, 0, 0, 0};
+  std::map<uint32_t, int>                            id_reads_;
+  std::map<uint32_t, int>                            id_writes_;
+  int                                                last_writeback_id_  = -1;
+  bool                                               w_in_burst_         = false;
+
+  // Channel state
+  bool     r_active_ = false;
+  uint32_t r_id_     = 0;
+  bool     b_active_ = false;
+  uint32_t b_id_     = 0;
+  AxiPorts driven_;
+  AxiPorts last_;
+  bool     have_last_ = false;
+
+  // Handshakes seen this cycle
+  bool ar_fire_ = false, aw_fire_ = false, w_fire_ = false, r_fire_ = false, b_fire_ = false;
+  AxiPorts sampled_;
+};
+
+}  // namespace harness

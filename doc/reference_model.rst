@@ -18,20 +18,35 @@ The model has no dependency beyond the C++ standard library. Its sources are in
 2. Coverage
 ===========
 
-The model decodes the High profile toolset for 8-bit 4:2:0 frame pictures:
-I, P and B slices in CAVLC and CABAC, Intra 4x4, 8x8 and 16x16 prediction, the
-8x8 transform, scaling matrices from the SPS and PPS with both fall-back rule
-sets, I_PCM (with CABAC engine re-initialization), constrained intra
-prediction, several slices per picture, every deblocking mode
-(disable_deblocking_filter_idc 0, 1 and 2 with filter offsets), up to 16
-reference frames, long-term references and every memory management control
-operation, reference list initialization and modification, spatial and
-temporal direct prediction with and without direct_8x8_inference, and
-explicit and implicit weighted prediction. All three picture order count types
-are supported.
+The model decodes the High profile toolset for 8-bit 4:2:0 frame pictures,
+progressive or MBAFF. It covers I, P and B slices in CAVLC and CABAC, Intra
+4x4, 8x8 and 16x16 prediction, the 8x8 transform, scaling matrices from the
+SPS and PPS with both fall-back rule sets, I_PCM (with CABAC engine
+re-initialization), constrained intra prediction, several slices per picture,
+every deblocking mode (disable_deblocking_filter_idc 0, 1 and 2 with filter
+offsets), up to 16 reference frames, long-term references and every memory
+management control operation, reference list initialization and modification,
+spatial and temporal direct prediction with and without direct_8x8_inference,
+and explicit and implicit weighted prediction. All three picture order count
+types are supported.
 
-The following are rejected with an unsupported flag: field pictures, MBAFF,
-data partitioning, slice groups, bit depths above 8, chroma formats other than
+In MBAFF frames (mb_adaptive_frame_field_flag equal to 1 in a frame picture)
+the model decodes macroblock pairs in pair order, parses or infers
+mb_field_decoding_flag (a skipped top macroblock takes the flag of the bottom
+one), and derives every neighbour through table 6-4 of ITU-T H.264. Field
+macroblocks use the field scans and the field significance contexts of CABAC,
+index a field reference list in which each frame entry gives its field of the
+macroblock's parity first, predict from every other row of the reference with
+the chroma vertical offset of table 8-10, and use field picture order counts
+for temporal direct and implicit weights. Motion vector prediction scales
+field and frame neighbours, and the co-located block of direct prediction is
+chosen by clause 8.4.1.2.1 for each combination of field and frame pairs.
+Deblocking follows clause 8.7 for mixed edges, taking bS and qPp row by row
+on a left edge beside a pair of the other kind and filtering the top edge of
+a frame macroblock under a field pair once per field.
+
+The following are rejected with an unsupported flag: field pictures, data
+partitioning, slice groups, bit depths above 8, chroma formats other than
 4:2:0 and transform bypass. Gaps in frame_num are not filled with non-existing
 frames.
 
@@ -75,10 +90,13 @@ SLICE      Slice index, then every slice header field: first_mb, type, nal_type,
            no_output_prior, long_term_ref, adaptive, mmco (count), cabac_init_idc,
            slice_qp_delta, slice_qp, disable_deblocking, alpha_offset and
            beta_offset (both as the coded _div2 values).
+MBAFF      After SLICE in an MBAFF frame: first_addr (the address of the first
+           macroblock, twice first_mb), poc_top and poc_bottom.
 REFMOD     One ref_pic_list_modification operation: list, idc and value.
 MMCO       One memory_management_control_operation and its arguments.
 REFLIST    One final reference list entry: list, idx, slot, pic (a unique picture
-           identity), poc, frame_num and long_term.
+           identity), poc, frame_num and long_term, and in an MBAFF frame
+           poc_top and poc_bottom.
 WPDENOM    luma_log2_weight_denom and chroma_log2_weight_denom.
 WP         One pred_weight_table entry: list, idx, flags, weights and offsets.
 MB         Syntax of one macroblock: slice, type, mb_type, cbp, qp_delta,
@@ -87,6 +105,11 @@ MB         Syntax of one macroblock: slice, type, mb_type, cbp, qp_delta,
 MBS        Derived state: qpy, qpcb and qpcr, then either ipred (the sixteen
            intra prediction modes by 4x4 block index) or l0 and l1, each holding
            ref_idx:mvx:mvy for the sixteen 4x4 blocks.
+PAIR       After MBS in an MBAFF frame: field (mb_field_decoding_flag as used),
+           coded (1 when it was present in the bitstream), inferred (the value
+           clause 7.4.4 infers for the pair), left and above (the field flag of
+           the neighbouring pair, -1 when it is not available), mb_a and mb_b
+           (mbAddrA and mbAddrB of clause 6.4.11.1, -1 when not available).
 COEF       Levels of one coded block in scan order: lumadc, luma4x4 n,
            luma8x8 n, chromadc c or chromaac n (Cb blocks 0 to 3, Cr 4 to 7).
 PRED       Prediction samples of one 4x4 block: address, plane (0 Y, 1 Cb,
@@ -106,6 +129,15 @@ Luma blocks are numbered by luma4x4BlkIdx and chroma blocks in raster order.
 REC and DBF lines are written once the whole picture is decoded, so DBF holds
 the final samples, including the changes made by the filtering of later
 macroblocks.
+
+In an MBAFF frame the address is the MBAFF macroblock address, so macroblocks
+2n and 2n+1 are the top and bottom of pair n. The samples of a field
+macroblock in PRED, RES, REC and DBF are its own rows, every other row of the
+pair. The ref_idx values of a field macroblock in MBS index the field
+reference list, and its vertical motion is in field units. When a skipped top
+macroblock is followed by the bottom one in CABAC, the bins of the bottom
+macroblock's mb_skip_flag and mb_field_decoding_flag come before the MB line
+of the top macroblock, as they do in the bitstream.
 
 5. Errors and Concealment
 =========================
@@ -149,6 +181,10 @@ with the slice QP of the slice that was closed, and with that slice's filter
 parameters. Macroblocks that no slice covered are concealed the same way, using
 the QP and filter parameters of the slice before them.
 
+In an MBAFF frame a concealed bottom macroblock keeps the field flag of a
+decoded top macroblock, and a pair concealed as a whole is a frame pair. A
+concealed field macroblock copies its own rows.
+
 A slice whose first_mb_in_slice is not above the last decoded macroblock is
 dropped. A reference list entry inside the active list that holds no picture
 is filled with the concealment reference. A P or B slice without any reference
@@ -177,7 +213,8 @@ ids_intra_pred                   Intra 4x4, 8x8 (with reference filtering), 16x1
 ids_luma_interp                  Six-tap luma interpolation from a reference window.
 ids_chroma_interp                Bilinear chroma interpolation from a reference window.
 ids_weighted_pred                Default, explicit or implicit sample weighting.
-ids_boundary_strength            bS of one block pair from its inputs.
+ids_boundary_strength            bS of one block pair from its inputs, including the MBAFF
+                                 edge kind and field flags (zero for progressive frames).
 ids_filter_indices               indexA and indexB from qPav and the filter offsets.
 ids_filter_line                  Filters one line segment across an edge.
 ids_cavlc_block                  Parses one residual_block_cavlc from a bit buffer.
@@ -198,8 +235,12 @@ the testbenches and the driver ``build/model/ids_model``.
 
 ``make model-check`` builds the model, generates streams with ffmpeg's libx264
 from lavfi sources into ``build/model/streams``, decodes each with ffmpeg to
-yuv420p and with the model, and compares the two byte for byte. The streams
-are listed below with the result of the last run, which took about 30 seconds on three cores.
+yuv420p and with the model, and compares the two byte for byte. A failing
+stream is reported with its first differing frame (in output order) and the
+column and row of the 16x16 macroblock that holds the first differing sample.
+The variable ``BUILD_DIR`` moves the build and the streams elsewhere. The
+streams are listed below with the result of the last run, which took about 50
+seconds.
 
 ==================  =========  =====================================================  ======
 Stream              Size       Encoder settings                                       Result
@@ -231,10 +272,45 @@ p_noise_352         352x288    CAVLC, QP 22, noise, 3 references                
 b_temporal_cqm      176x144    CAVLC, temporal direct, cqm=jvt, noise                 match
 b_slices3           176x144    CABAC, 2 B frames, 3 slices, deblock 2,-1              match
 idr_gop5            128x96     CABAC, 2 B frames, IDR every 5 frames                  match
-mbaff               176x144    CABAC, interlaced=1, tff                               no
+mbaff               176x144    CABAC, interlaced=1, tff, progressive source           match
 ==================  =========  =====================================================  ======
 
-The MBAFF stream does not match because MBAFF is not implemented. I_PCM,
-explicit bi-prediction weights, long-term references with MMCO and
+The stream mbaff is MBAFF coded, but its progressive source leaves every pair a
+frame pair. The MBAFF streams listed below take a rotating test pattern and
+weave pairs of its frames into interlaced frames with the ``interlace`` filter,
+so that libx264 codes a mix of field and frame pairs. For each of them the
+check also requires both field and frame macroblocks in the model's trace.
+Every one is coded with interlaced=1, and tff or bff gives the field order of
+the source.
+
+==========================  =======  ================================================  ======
+Stream                      Size     Encoder settings                                  Result
+==========================  =======  ================================================  ======
+mbaff_p_cavlc               176x144  CAVLC, IPPP, 3 references, tff                    match
+mbaff_p_cabac_4x4           176x144  CABAC, IPPP, 2 references, no 8x8, bff            match
+mbaff_i_cavlc               176x144  CAVLC, I only, QP 22, tff                         match
+mbaff_i_cabac_4x4           176x144  CABAC, I only, QP 22, no 8x8, bff                 match
+mbaff_b_spatial             176x144  CABAC, 2 B, spatial direct, all partitions, tff   match
+mbaff_b_temporal            176x144  CABAC, 3 B, temporal direct, all partitions, bff  match
+mbaff_b_spatial_cavlc       176x144  CAVLC, 2 B, spatial direct, bff                   match
+mbaff_b_temporal_cavlc_4x4  176x144  CAVLC, 2 B, temporal direct, no 8x8, tff          match
+mbaff_64                    64x64    CABAC, 2 B, tff                                   match
+mbaff_64_cavlc              64x64    CAVLC, 2 B, bff                                   match
+mbaff_352                   352x288  CABAC, 2 B, B pyramid, 3 references, tff          match
+mbaff_352_cavlc             352x288  CAVLC, 2 B, temporal direct, scrolling, bff       match
+mbaff_weightb               176x144  CABAC, fade, 3 B, implicit weights, tff           match
+mbaff_slices                176x144  CABAC, 2 B, 3 slices, deblock 2,-1, tff           match
+mbaff_constrained           176x144  CAVLC, 2 B, constrained intra, bff                match
+mbaff_noise                 176x144  CABAC, QP 22, noise, 3 references, tff            match
+==========================  =======  ================================================  ======
+
+I_PCM, explicit bi-prediction weights, long-term references with MMCO and
 disable_deblocking_filter_idc 2 are decoded by the model but are not produced
-by libx264, so they have not been compared against ffmpeg.
+by libx264, so this check does not compare them against ffmpeg. In MBAFF this
+also holds for explicit weighted P prediction, which libx264 refuses with
+interlaced coding. Under constrained intra prediction, a left neighbour
+column whose two halves differ in availability (possible only in MBAFF) is
+handled as clause 8.3.4 requires but does not occur in mbaff_constrained.
+libx264 does not always avoid intra modes that need the left column beside a
+mixed intra and inter field pair. Such a stream does not conform, ffmpeg
+reports a decoding error on it, and it is not used.

@@ -33,7 +33,9 @@ INTER8X8_LUMA =
 9,13,15,17,19,21,22,24,13,13,17,19,21,22,24,25,15,17,19,21,22,24,25,27,17,19,21,22,24,25,27,28,19,21,22,24,25,27,28,30,21,22,24,25,27,28,30,32,22,24,25,27,28,30,32,33,24,25,27,28,30,32,33,35
 CQM
 
-# name | lavfi source | frames | x264 options
+# name | lavfi source | frames | x264 options | checks
+# The check "fields" requires both field and frame macroblock pairs in the
+# model's trace of an MBAFF stream.
 cases=(
   "i_cavlc_64|testsrc=size=64x64|3|-coder 0 -qp 26 -g 1 -x264-params 8x8dct=0"
   "i_cabac_64|testsrc2=size=64x64|3|-coder 1 -qp 22 -g 1 -x264-params 8x8dct=0"
@@ -65,25 +67,89 @@ cases=(
   "mbaff|testsrc2=size=176x144|6|-coder 1 -qp 26 -bf 2 -flags +ildct -x264-params interlaced=1:tff=1"
 )
 
+# MBAFF: rotating content woven into interlaced frames, so that x264 codes a
+# mix of field and frame pairs
+rot="testsrc2=size=176x144:rate=50,rotate=a=t:c=gray"
+il="-flags +ildct -x264-params interlaced=1"
+cases+=(
+  "mbaff_p_cavlc|$rot,interlace=scan=tff|8|-coder 0 -qp 26 -bf 0 -refs 3 $il:tff=1|fields"
+  "mbaff_p_cabac_4x4|$rot,interlace=scan=bff|8|-coder 1 -qp 26 -bf 0 -refs 2 $il:bff=1:8x8dct=0|fields"
+  "mbaff_i_cavlc|$rot,interlace=scan=tff|4|-coder 0 -qp 22 -g 1 $il:tff=1|fields"
+  "mbaff_i_cabac_4x4|$rot,interlace=scan=bff|4|-coder 1 -qp 22 -g 1 $il:bff=1:8x8dct=0|fields"
+  "mbaff_b_spatial|$rot,interlace=scan=tff|10|-coder 1 -qp 26 -bf 2 -refs 3 $il:tff=1:direct=spatial:partitions=all|fields"
+  "mbaff_b_temporal|$rot,interlace=scan=bff|10|-coder 1 -qp 26 -bf 3 -refs 3 $il:bff=1:direct=temporal:b-pyramid=0:partitions=all|fields"
+  "mbaff_b_spatial_cavlc|$rot,interlace=scan=bff|10|-coder 0 -qp 27 -bf 2 -refs 2 $il:bff=1:direct=spatial|fields"
+  "mbaff_b_temporal_cavlc_4x4|$rot,interlace=scan=tff|10|-coder 0 -qp 27 -bf 2 -refs 2 $il:tff=1:direct=temporal:8x8dct=0:partitions=all|fields"
+  "mbaff_64|testsrc2=size=64x64:rate=50,rotate=a=4*t:c=gray,interlace=scan=tff|10|-coder 1 -qp 25 -bf 2 $il:tff=1|fields"
+  "mbaff_64_cavlc|testsrc=size=64x64:rate=50,rotate=a=4*t:c=gray,interlace=scan=bff|10|-coder 0 -qp 25 -bf 2 $il:bff=1|fields"
+  "mbaff_352|testsrc2=size=352x288:rate=50,rotate=a=0.7*t:c=gray,interlace=scan=tff|8|-coder 1 -qp 28 -bf 2 -refs 3 $il:tff=1:b-pyramid=normal|fields"
+  "mbaff_352_cavlc|testsrc=size=352x288:rate=50,scroll=v=0.01:h=0.005,interlace=scan=bff|8|-coder 0 -qp 28 -bf 2 -refs 3 $il:bff=1:direct=temporal|fields"
+  "mbaff_weightb|$rot,fade=in:0:16,interlace=scan=tff|10|-coder 1 -qp 26 -bf 3 $il:tff=1:weightb=1:b-pyramid=normal|fields"
+  "mbaff_slices|$rot,interlace=scan=tff|10|-coder 1 -qp 30 -bf 2 $il:tff=1:slices=3:deblock=2,-1|fields"
+  "mbaff_constrained|testsrc=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=bff|8|-coder 0 -qp 28 -bf 2 $il:bff=1:constrained-intra=1|fields"
+  "mbaff_noise|testsrc=size=176x144:rate=50,rotate=a=0.5*t:c=gray,noise=alls=15:allf=t,interlace=scan=tff|8|-coder 1 -qp 22 -bf 2 -refs 3 $il:tff=1|fields"
+)
+
+# First differing frame and macroblock of two I420 files
+first_difference() {
+  local a=$1 b=$2 w=$3 h=$4 off fs r x y
+  off=$(cmp "$a" "$b" 2> /dev/null | sed -n 's/.*byte \([0-9]*\).*/\1/p')
+  if [ -z "$off" ]; then
+    echo "sizes $(stat -c %s "$a") and $(stat -c %s "$b")"
+    return
+  fi
+  off=$((off - 1))
+  fs=$((w * h * 3 / 2))
+  r=$((off % fs))
+  if [ "$r" -lt $((w * h)) ]; then
+    x=$((r % w))
+    y=$((r / w))
+  else
+    r=$(((r - w * h) % (w * h / 4)))
+    x=$((r % (w / 2) * 2))
+    y=$((r / (w / 2) * 2))
+  fi
+  echo "frame $((off / fs)), macroblock column $((x / 16)) row $((y / 16))"
+}
+
 pass=0
 fail=0
 for c in "${cases[@]}"; do
-  IFS='|' read -r name src frames opts <<< "$c"
+  IFS='|' read -r name src frames opts checks <<< "$c"
   s=$streams/$name
+  size=$(echo "$src" | sed -n 's/.*size=\([0-9]*\)x\([0-9]*\).*/\1 \2/p')
   # shellcheck disable=SC2086
-  if ! ffmpeg -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$s.264" ||
-     ! ffmpeg -v error -y -i "$s.264" -f rawvideo -pix_fmt yuv420p "$s.gold.yuv"; then
+  if ! ffmpeg -nostdin -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$s.264" ||
+     ! ffmpeg -nostdin -v error -y -i "$s.264" -f rawvideo -pix_fmt yuv420p "$s.gold.yuv"; then
     echo "FAIL $name (stream generation)"
     fail=$((fail + 1))
     continue
   fi
-  if "$build/ids_model" "$s.264" "$s.yuv" 2> "$s.err" && cmp -s "$s.yuv" "$s.gold.yuv"; then
-    echo "PASS $name"
-    pass=$((pass + 1))
-  else
-    echo "FAIL $name"
+  trace=()
+  [ -n "$checks" ] && trace=(--trace "$s.trace")
+  if ! "$build/ids_model" ${trace[@]+"${trace[@]}"} "$s.264" "$s.yuv" 2> "$s.err" || ! grep -q ' 0 with errors$' "$s.err"; then
+    echo "FAIL $name (model error, see $s.err)"
     fail=$((fail + 1))
+    continue
   fi
+  if ! cmp -s "$s.yuv" "$s.gold.yuv"; then
+    # shellcheck disable=SC2086
+    echo "FAIL $name (first difference in $(first_difference "$s.yuv" "$s.gold.yuv" $size))"
+    fail=$((fail + 1))
+    continue
+  fi
+  if [ "$checks" = fields ]; then
+    field=$(grep -c '^PAIR .* field=1 ' "$s.trace")
+    frame=$(grep -c '^PAIR .* field=0 ' "$s.trace")
+    rm -f "$s.trace"
+    if [ "$field" -eq 0 ] || [ "$frame" -eq 0 ]; then
+      echo "FAIL $name (field macroblocks $field, frame macroblocks $frame)"
+      fail=$((fail + 1))
+      continue
+    fi
+  fi
+  echo "PASS $name"
+  pass=$((pass + 1))
 done
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

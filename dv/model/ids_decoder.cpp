@@ -68,9 +68,9 @@ void Decoder::handle_slice(const NalUnit &nal) {
     }
     const Pps &pps = pps_[sh.pps_id];
     const Sps &sps = sps_[pps.sps_id];
-    if (sh.field_pic || sps.mbaff || sps.chroma_format_idc != 1 || sps.bit_depth_luma != 8 ||
-        sps.bit_depth_chroma != 8 || sps.transform_bypass) {
-        fprintf(opt_.log, "ids_model: field pictures, MBAFF and formats other than 8-bit 4:2:0 are not supported\n");
+    if (sh.field_pic || sps.chroma_format_idc != 1 || sps.bit_depth_luma != 8 || sps.bit_depth_chroma != 8 ||
+        sps.transform_bypass) {
+        fprintf(opt_.log, "ids_model: field pictures and formats other than 8-bit 4:2:0 are not supported\n");
         pic_errors_ |= kErrUnsupported;
         return;
     }
@@ -83,13 +83,14 @@ void Decoder::handle_slice(const NalUnit &nal) {
     prev_sh_      = sh;
     have_prev_sh_ = true;
 
-    // slice order
-    if (sh.first_mb <= last_decoded_mb_ || sh.first_mb >= num_mbs_) {
+    // slice order; first_mb_in_slice counts pairs in MBAFF
+    int first_addr = sh.first_mb * (mbaff_ ? 2 : 1);
+    if (first_addr <= last_decoded_mb_ || first_addr >= num_mbs_) {
         pic_errors_ |= kErrSliceOrder;
         if (opt_.trace) fprintf(opt_.trace, "ERR slice dropped first_mb=%d flags=0x%x\n", sh.first_mb, kErrSliceOrder);
         return;
     }
-    if (sh.first_mb > last_decoded_mb_ + 1) conceal_range(last_decoded_mb_ + 1, sh.first_mb, 0);
+    if (first_addr > last_decoded_mb_ + 1) conceal_range(last_decoded_mb_ + 1, first_addr, 0);
 
     sh_ = sh;
     ++slice_num_;
@@ -134,9 +135,9 @@ void Decoder::handle_slice(const NalUnit &nal) {
     bool no_ref      = sh.type() != 2 && (ref_list_[0].empty() || !ref_list_[0][0]);
     if (no_ref) {
         pic_errors_ |= kErrMissingRef;
-        closed_at_       = sh.first_mb;
-        last_decoded_mb_ = sh.first_mb - 1;
-        if (opt_.trace) fprintf(opt_.trace, "ERR slice=%d mb=%d flags=0x%x\n", slice_num_, sh.first_mb, kErrMissingRef);
+        closed_at_       = first_addr;
+        last_decoded_mb_ = first_addr - 1;
+        if (opt_.trace) fprintf(opt_.trace, "ERR slice=%d mb=%d flags=0x%x\n", slice_num_, first_addr, kErrMissingRef);
     } else {
         reader_ = &r;
         decode_slice_data(r);
@@ -183,6 +184,7 @@ void Decoder::start_picture(const SliceHeader &sh) {
 
     width_mbs_  = sps.width_mbs;
     height_mbs_ = sps.height_mbs;
+    mbaff_      = sps.mbaff && !sh.field_pic;
     num_mbs_    = width_mbs_ * height_mbs_;
     mbs_.assign(num_mbs_, MbData{});
     slices_.clear();
@@ -211,7 +213,9 @@ void Decoder::start_picture(const SliceHeader &sh) {
         prev_frame_num_        = 0;
     }
     compute_poc(sh);
-    cur_->poc = cur_poc_;
+    cur_->poc        = cur_poc_;
+    cur_->poc_top    = cur_poc_top_;
+    cur_->poc_bottom = cur_poc_bottom_;
 
     int max_frame_num = 1 << sps.log2_max_frame_num;
     for (auto &p : dpb_)
@@ -234,29 +238,39 @@ PicPtr Decoder::concealment_ref() const {
 }
 
 void Decoder::conceal_mb(int addr, int slice) {
-    MbData &mb = mbs_[addr];
-    mb         = MbData{};
-    mb.slice   = slice;
-    mb.kind    = kMbPSkip;
-    mb.skip    = true;
+    // in MBAFF a concealed bottom macroblock keeps the field flag of a
+    // decoded top one, and a wholly concealed pair is a frame pair
+    bool field = mbaff_ && (addr & 1) && !mbs_[addr - 1].concealed && mbs_[addr - 1].field;
+    MbData &mb   = mbs_[addr];
+    mb           = MbData{};
+    mb.slice     = slice;
+    mb.kind      = kMbPSkip;
+    mb.skip      = true;
     mb.concealed = true;
-    mb.qp      = slices_[slice].slice_qp;
+    mb.field     = field;
+    mb.qp        = slices_[slice].slice_qp;
     PicPtr ref = concealment_ref();
     memset(mb.ref_idx, -1, sizeof(mb.ref_idx));
+    memset(mb.ref_par, -1, sizeof(mb.ref_par));
     for (int l = 0; l < 2; ++l)
         for (int b = 0; b < 16; ++b) mb.ref_pic[l][b] = -1;
     for (int b = 0; b < 16; ++b) {
         mb.ref_idx[0][b] = 0;
         mb.ref_pic[0][b] = ref ? ref->id : 0;
+        if (field) mb.ref_par[0][b] = int8_t(addr & 1);
     }
-    int mbx = (addr % width_mbs_) * 16, mby = (addr / width_mbs_) * 16;
+    int mbx, mby, step, cx, cy, cstep;
+    mb_origin(addr, false, mbx, mby, step);
+    mb_origin(addr, true, cx, cy, cstep);
     int ys = cur_->width, cs = cur_->width / 2;
     for (int y = 0; y < 16; ++y)
-        for (int x = 0; x < 16; ++x)
-            cur_->y[(mby + y) * ys + mbx + x] = ref ? ref->y[(mby + y) * ys + mbx + x] : 128;
+        for (int x = 0; x < 16; ++x) {
+            size_t k   = size_t(mby + y * step) * ys + mbx + x;
+            cur_->y[k] = ref ? ref->y[k] : 128;
+        }
     for (int y = 0; y < 8; ++y)
         for (int x = 0; x < 8; ++x) {
-            size_t k    = size_t(mby / 2 + y) * cs + mbx / 2 + x;
+            size_t k   = size_t(cy + y * cstep) * cs + cx + x;
             cur_->u[k] = ref ? ref->u[k] : 128;
             cur_->v[k] = ref ? ref->v[k] : 128;
         }
@@ -316,17 +330,21 @@ void Decoder::finish_picture() {
         MbMotion &m     = cur_->motion[a];
         const MbData &d = mbs_[a];
         m.intra         = d.intra;
+        m.field         = d.field;
         memcpy(m.mv, d.mv, sizeof(m.mv));
         memcpy(m.ref_idx, d.ref_idx, sizeof(m.ref_idx));
         memcpy(m.ref_pic, d.ref_pic, sizeof(m.ref_pic));
+        memcpy(m.ref_par, d.ref_par, sizeof(m.ref_par));
     }
 
     // marking and DPB insertion
     mark_references();
     if (prev_ref_has_mmco5_) {
+        cur_->poc_top -= cur_->poc;
+        cur_->poc_bottom -= cur_->poc;
         cur_->poc              = 0;
         prev_poc_msb_          = 0;
-        prev_poc_lsb_          = 0;
+        prev_poc_lsb_          = cur_->poc_top;
         cur_->frame_num        = 0;
         cur_->idr_or_mmco5     = true;
     }
@@ -370,8 +388,9 @@ void Decoder::output_picture(const PicPtr &pic) {
     ++frames_out_;
     if (!opt_.output) return;
     const Sps &sps = *sps_active_;
+    int crop_unit_y = sps.frame_mbs_only ? 2 : 4;
     int x0 = 2 * sps.crop_left, x1 = pic->width - 2 * sps.crop_right;
-    int y0 = 2 * sps.crop_top, y1 = pic->height - 2 * sps.crop_bottom;
+    int y0 = crop_unit_y * sps.crop_top, y1 = pic->height - crop_unit_y * sps.crop_bottom;
     for (int y = y0; y < y1; ++y) fwrite(&pic->y[size_t(y) * pic->width + x0], 1, x1 - x0, opt_.output);
     int cs = pic->width / 2;
     if (opt_.nv12) {
@@ -409,6 +428,8 @@ void Decoder::trace_slice_header(const SliceHeader &sh) {
             sh.adaptive_marking, int(sh.mmco.size()), sh.cabac_init_idc, sh.slice_qp_delta,
             pps_active_->pic_init_qp + sh.slice_qp_delta, sh.disable_deblocking, sh.alpha_offset / 2,
             sh.beta_offset / 2);
+    if (mbaff_)
+        fprintf(t, "MBAFF first_addr=%d poc_top=%d poc_bottom=%d\n", sh.first_mb * 2, cur_poc_top_, cur_poc_bottom_);
     for (int list = 0; list < 2; ++list)
         for (auto &op : sh.modification[list]) fprintf(t, "REFMOD list=%d idc=%d value=%d\n", list, op.first, op.second);
     for (auto &m : sh.mmco)
@@ -417,8 +438,10 @@ void Decoder::trace_slice_header(const SliceHeader &sh) {
     for (int list = 0; list < 2; ++list)
         for (int i = 0; i < int(ref_list_[list].size()); ++i) {
             const PicPtr &p = ref_list_[list][i];
-            fprintf(t, "REFLIST list=%d idx=%d slot=%d pic=%d poc=%d frame_num=%d long_term=%d\n", list, i,
+            fprintf(t, "REFLIST list=%d idx=%d slot=%d pic=%d poc=%d frame_num=%d long_term=%d", list, i,
                     p ? p->slot : -1, p ? p->id : -1, p ? p->poc : 0, p ? p->frame_num : 0, p ? int(p->long_ref) : 0);
+            if (mbaff_) fprintf(t, " poc_top=%d poc_bottom=%d", p ? p->poc_top : 0, p ? p->poc_bottom : 0);
+            fprintf(t, "\n");
         }
     bool wp = (pps_active_->weighted_pred && sh.type() == 0) || (pps_active_->weighted_bipred_idc == 1 && sh.type() == 1);
     if (wp) {
@@ -452,6 +475,15 @@ void Decoder::trace_mb(int addr) {
         }
     }
     fprintf(t, "\n");
+
+    // MBAFF pair state: field flag, whether it was coded, the pairs to the
+    // left and above (-1 unavailable, else their field flag) and mbAddrA/B
+    if (mbaff_) {
+        int pa = pair_available(addr, 0), pb = pair_available(addr, 1);
+        fprintf(t, "PAIR %d field=%d coded=%d inferred=%d left=%d above=%d mb_a=%d mb_b=%d\n", addr, mb.field,
+                mb.field_coded, inferred_field(addr), pa < 0 ? -1 : int(mbs_[pa].field),
+                pb < 0 ? -1 : int(mbs_[pb].field), mb_available(addr, 0), mb_available(addr, 1));
+    }
 
     // coefficient levels in scan order
     if (mb.kind == kMbI16) {
@@ -506,17 +538,20 @@ void Decoder::trace_mb(int addr) {
 
 void Decoder::trace_samples(const char *tag, int addr) {
     FILE *t = opt_.trace;
-    int mbx = (addr % width_mbs_) * 16, mby = (addr / width_mbs_) * 16;
+    int mbx, mby, step, cx, cy, cstep;
+    mb_origin(addr, false, mbx, mby, step);
+    mb_origin(addr, true, cx, cy, cstep);
     int ys = cur_->width, cs = cur_->width / 2;
     for (int plane = 0; plane < 3; ++plane) {
         int n = plane ? 4 : 16;
         for (int b = 0; b < n; ++b) {
-            int x = plane ? mbx / 2 + (b & 1) * 4 : mbx + kBlkX[b] * 4;
-            int y = plane ? mby / 2 + (b >> 1) * 4 : mby + kBlkY[b] * 4;
+            int x = plane ? cx + (b & 1) * 4 : mbx + kBlkX[b] * 4;
+            int y = plane ? (b >> 1) * 4 : kBlkY[b] * 4;
             const std::vector<uint8_t> &p = plane == 0 ? cur_->y : plane == 1 ? cur_->u : cur_->v;
-            int s = plane ? cs : ys;
+            int s  = plane ? cs : ys;
+            int y0 = plane ? cy : mby, dy = plane ? cstep : step;
             fprintf(t, "%s %d %d %d", tag, addr, plane, b);
-            for (int k = 0; k < 16; ++k) fprintf(t, " %d", p[size_t(y + k / 4) * s + x + k % 4]);
+            for (int k = 0; k < 16; ++k) fprintf(t, " %d", p[size_t(y0 + (y + k / 4) * dy) * s + x + k % 4]);
             fprintf(t, "\n");
         }
     }

@@ -73,9 +73,11 @@ struct Pps {
 // ----------------------------------------------------------------------------
 struct MbMotion {
     bool    intra = true;
+    bool    field = false;
     int16_t mv[2][16][2] = {};
     int8_t  ref_idx[2][16];
     int     ref_pic[2][16];
+    int8_t  ref_par[2][16];
 };
 
 struct Picture {
@@ -84,6 +86,8 @@ struct Picture {
     int                   height       = 0;
     std::vector<uint8_t>  y, u, v;
     int                   poc          = 0;
+    int                   poc_top      = 0;
+    int                   poc_bottom   = 0;
     int                   frame_num    = 0;
     int                   frame_num_wrap = 0;
     int                   long_term_idx = -1;
@@ -147,6 +151,7 @@ struct MbData {
     int      kind = kMbPSkip;
     int      mb_type = 0;
     bool     intra = false, skip = false, t8x8 = false, concealed = false;
+    bool     field = false, field_coded = false;
     int      cbp = 0, qp = 0, qpc[2] = {0, 0}, qp_delta = 0;
     int      i16_mode = 0, chroma_mode = 0;
     int      part_w = 16, part_h = 16, num_parts = 1;
@@ -156,6 +161,7 @@ struct MbData {
     int16_t  mv[2][16][2] = {};
     int8_t   ref_idx[2][16];
     int      ref_pic[2][16];
+    int8_t   ref_par[2][16];
     uint8_t  total_coeff[3][16] = {};
     uint32_t cbf_luma = 0;
     uint8_t  cbf_dc = 0, cbf_cb = 0, cbf_cr = 0;
@@ -235,7 +241,7 @@ private:
 
     // ids_mb.cpp
     void decode_slice_data(BitReader &r);
-    bool decode_mb(BitReader &r, int addr, bool skipped);
+    bool decode_mb(BitReader &r, int addr, bool skipped, bool field, bool field_coded);
     bool parse_mb_cavlc(BitReader &r, MbData &mb);
     bool parse_mb_cabac(MbData &mb);
     bool parse_residual(BitReader &r, MbData &mb);
@@ -247,12 +253,23 @@ private:
                           bool &avail);
 
     // neighbours
+    int  pair_available(int addr, int n, bool any_slice = false) const;
+    int  inferred_field(int addr) const;
+    void mb_origin(int addr, bool chroma, int &x, int &y, int &row_step) const;
+    bool neighbour_loc(int addr, int xn, int yn, bool chroma, int &nb_addr, int &xw, int &yw,
+                       bool any_slice = false) const;
     int  mb_available(int addr, int n) const;
     bool neighbour_4x4(int addr, int x, int y, int &nb_addr, int &nb_blk) const;
+    int  ref_parity(int addr, int ref) const { return (ref & 1) ? 1 - (addr & 1) : (addr & 1); }
+    const PicPtr &field_ref(int list, int ref, int addr, int &parity) const;
+    int  field_poc(const Picture &pic, int parity) const { return parity ? pic.poc_bottom : pic.poc_top; }
+    void implicit_weights(int addr, int ref0, int ref1, int &w0, int &w1) const;
+    bool col_block(int addr, int cblk, const PicPtr &col_pic, const MbMotion *&col, int &blk, int &scale) const;
     const MbData *mb_at(int addr) const { return addr >= 0 ? &mbs_[addr] : nullptr; }
 
     // CABAC syntax elements
     int  cabac_mb_skip(int addr);
+    int  cabac_field_flag(int addr);
     int  cabac_mb_type(int addr);
     int  cabac_mb_type_i(int ctx_offset, bool prefix_ctx, int addr);
     int  cabac_sub_mb_type();
@@ -273,6 +290,7 @@ private:
     // ids_deblock.cpp
     void deblock_picture();
     void deblock_mb(int addr);
+    void deblock_mb_mbaff(int addr);
     int  boundary_strength(int addr_q, int blk_q, int addr_p, int blk_p, bool mb_edge, bool vertical);
 
     void trace_mb(int addr);
@@ -293,6 +311,7 @@ private:
     PicPtr         cur_;
     std::vector<MbData> mbs_;
     int            width_mbs_ = 0, height_mbs_ = 0, num_mbs_ = 0;
+    bool           mbaff_ = false;
     int            last_decoded_mb_ = -1;
     int            closed_at_ = -1;
     int            pic_errors_ = 0;
@@ -307,7 +326,7 @@ private:
     int  prev_poc_msb_ = 0, prev_poc_lsb_ = 0;
     int  prev_frame_num_offset_ = 0, prev_frame_num_ = 0;
     bool prev_ref_has_mmco5_ = false;
-    int  cur_poc_ = 0;
+    int  cur_poc_ = 0, cur_poc_top_ = 0, cur_poc_bottom_ = 0;
     std::vector<PicPtr> dpb_;
     std::vector<PicPtr> out_queue_;
     std::vector<PicPtr> ref_list_[2];

@@ -54,7 +54,7 @@ void dequant4x4(int coeff[16], const uint8_t weight[16], int qp, bool skip_dc) {
     for (int pos = skip_dc ? 1 : 0; pos < 16; ++pos) {
         int64_t v = int64_t(coeff[pos]) * level_scale4x4(weight, qp % 6, pos);
         if (qp >= 24)
-            v = v << (qp / 6 - 4);
+            v = v * (int64_t(1) << (qp / 6 - 4));
         else
             v = (v + (int64_t(1) << (3 - qp / 6))) >> (4 - qp / 6);
         coeff[pos] = sat16(v);
@@ -65,7 +65,7 @@ void dequant8x8(int coeff[64], const uint8_t weight[64], int qp) {
     for (int pos = 0; pos < 64; ++pos) {
         int64_t v = int64_t(coeff[pos]) * level_scale8x8(weight, qp % 6, pos);
         if (qp >= 36)
-            v = v << (qp / 6 - 6);
+            v = v * (int64_t(1) << (qp / 6 - 6));
         else
             v = (v + (int64_t(1) << (5 - qp / 6))) >> (6 - qp / 6);
         coeff[pos] = sat16(v);
@@ -157,7 +157,7 @@ void luma_dc_transform(int dc[16], const uint8_t weight[16], int qp) {
     for (int k = 0; k < 16; ++k) {
         int64_t v = int64_t(f[k]) * scale;
         if (qp >= 36)
-            v = v << (qp / 6 - 6);
+            v = v * (int64_t(1) << (qp / 6 - 6));
         else
             v = (v + (int64_t(1) << (5 - qp / 6))) >> (6 - qp / 6);
         dc[k] = sat16(v);
@@ -171,7 +171,7 @@ void chroma_dc_transform(int dc[4], const uint8_t weight[16], int qp) {
     f[2]      = sat16(dc[0] + dc[1] - dc[2] - dc[3]);
     f[3]      = sat16(dc[0] - dc[1] - dc[2] + dc[3]);
     int scale = level_scale4x4(weight, qp % 6, 0);
-    for (int k = 0; k < 4; ++k) dc[k] = sat16(((int64_t(f[k]) * scale) << (qp / 6)) >> 5);
+    for (int k = 0; k < 4; ++k) dc[k] = sat16((int64_t(f[k]) * scale * (int64_t(1) << (qp / 6))) >> 5);
 }
 
 // ============================================================================
@@ -354,21 +354,22 @@ void intra_pred_chroma(IntraRefs &refs, int mode, uint8_t *pred, int stride) {
                     st += top[xo + k];
                     sl += left[yo + k];
                 }
-                bool corner = (xo == 0 && yo == 0) || (xo == 4 && yo == 4);
+                bool corner  = (xo == 0 && yo == 0) || (xo == 4 && yo == 4);
+                bool left_ok = refs.left_ok || refs.left_half_only == yo / 4;
                 if (corner) {
-                    if (refs.top_ok && refs.left_ok)
+                    if (refs.top_ok && left_ok)
                         v = (st + sl + 4) >> 3;
-                    else if (refs.left_ok)
+                    else if (left_ok)
                         v = (sl + 2) >> 2;
                     else if (refs.top_ok)
                         v = (st + 2) >> 2;
                 } else if (xo == 4) {
                     if (refs.top_ok)
                         v = (st + 2) >> 2;
-                    else if (refs.left_ok)
+                    else if (left_ok)
                         v = (sl + 2) >> 2;
                 } else {
-                    if (refs.left_ok)
+                    if (left_ok)
                         v = (sl + 2) >> 2;
                     else if (refs.top_ok)
                         v = (st + 2) >> 2;
@@ -501,7 +502,7 @@ void filter_line(uint8_t *pix, int step, bool chroma, int bs, int index_a, int i
     if (bs < 4) {
         int tc0 = kTc0[index_a][bs - 1];
         int tc  = chroma ? tc0 + 1 : tc0 + (ap < beta) + (aq < beta);
-        int delta = clip3(-tc, tc, (((q0 - p0) << 2) + (p1 - q1) + 4) >> 3);
+        int delta = clip3(-tc, tc, ((q0 - p0) * 4 + (p1 - q1) + 4) >> 3);
         pix[-step] = uint8_t(clip1(p0 + delta));
         pix[0]     = uint8_t(clip1(q0 - delta));
         if (!chroma) {

@@ -36,6 +36,9 @@ struct IntraRefs {
     bool left_ok     = false;
     bool topleft_ok  = false;
     bool topright_ok = false;
+    // chroma DC only: 0 or 1 when just the upper or lower half of an
+    // unavailable left column is available
+    int  left_half_only = -1;
     int *top() { return top_buf + 1; }
     int *left() { return left_buf + 1; }
 };
@@ -81,6 +84,10 @@ struct BsInputs {
     bool    nonzero[2];
     int     ref_pic[2][2];  // [p, q][list], -1 when the list is unused
     int16_t mv[2][2][2];    // [p, q][list][x, y]
+    bool    vertical;       // vertical edge
+    bool    field[2];       // [p, q] in a field macroblock (MBAFF)
+    bool    mixed_edge;     // between a frame and a field macroblock pair
+    bool    mbaff;          // edge of an MBAFF frame
 };
 int derive_bs(const BsInputs &in);
 

@@ -29,9 +29,172 @@ inline int blk_of(int x, int y) { return kBlkIdx[(y >> 2) * 4 + (x >> 2)]; }
 }  // namespace
 
 // ============================================================================
-// Neighbours (clause 6.4.11, non-MBAFF frames)
+// Neighbours (clauses 6.4.10 to 6.4.12)
 // ============================================================================
+// Top macroblock of the pair to the left (0), above (1), above right (2) or
+// above left (3), or -1
+int Decoder::pair_available(int addr, int n, bool any_slice) const {
+    int pair = addr / 2, x = pair % width_mbs_, y = pair / width_mbs_;
+    int nx = x, ny = y;
+    if (n == 0) nx = x - 1;
+    if (n == 1) ny = y - 1;
+    if (n == 2) { nx = x + 1; ny = y - 1; }
+    if (n == 3) { nx = x - 1; ny = y - 1; }
+    if (nx < 0 || ny < 0 || nx >= width_mbs_) return -1;
+    int a = 2 * (ny * width_mbs_ + nx);
+    if (!any_slice && mbs_[a].slice != mbs_[addr].slice) return -1;
+    return a;
+}
+
+// mb_field_decoding_flag of a pair that carries none (clause 7.4.4)
+int Decoder::inferred_field(int addr) const {
+    int a = pair_available(addr, 0);
+    if (a < 0) a = pair_available(addr, 1);
+    return a >= 0 && mbs_[a].field;
+}
+
+void Decoder::mb_origin(int addr, bool chroma, int &x, int &y, int &row_step) const {
+    int size = chroma ? 8 : 16;
+    if (!mbaff_) {
+        x        = (addr % width_mbs_) * size;
+        y        = (addr / width_mbs_) * size;
+        row_step = 1;
+        return;
+    }
+    int pair = addr / 2;
+    x        = (pair % width_mbs_) * size;
+    y        = (pair / width_mbs_) * 2 * size;
+    row_step = mbs_[addr].field ? 2 : 1;
+    y += mbs_[addr].field ? (addr & 1) : (addr & 1) * size;
+}
+
+// Neighbouring location (xn, yn) relative to the macroblock; table 6-4 in
+// MBAFF frames
+bool Decoder::neighbour_loc(int addr, int xn, int yn, bool chroma, int &nb_addr, int &xw, int &yw,
+                            bool any_slice) const {
+    int mw = chroma ? 8 : 16, mh = mw;
+    if (!mbaff_) {
+        int n;
+        if (xn < 0 && yn < 0)
+            n = 3;
+        else if (xn < 0 && yn < mh)
+            n = 0;
+        else if (xn < mw && yn < 0)
+            n = 1;
+        else if (xn < mw && yn < mh)
+            n = -1;
+        else if (xn >= mw && yn < 0)
+            n = 2;
+        else
+            return false;
+        nb_addr = (n < 0) ? addr : mb_available(addr, n);
+        if (nb_addr < 0) return false;
+        xw = (xn + mw) % mw;
+        yw = (yn + mh) % mh;
+        return true;
+    }
+
+    if (yn > mh - 1 || (xn > mw - 1 && yn >= 0)) return false;
+    bool frame = !mbs_[addr].field, top = (addr & 1) == 0;
+    int  ym    = yn;
+    int  na    = -1;
+    auto pair  = [&](int n) { return pair_available(addr, n, any_slice); };
+    if (xn >= 0 && xn < mw && yn >= 0) {
+        na = addr;
+    } else if (xn < 0 && yn < 0) {
+        if (frame && top) {
+            int p = pair(3);
+            if (p < 0) return false;
+            na = p + 1;
+        } else if (frame) {
+            int p = pair(0);
+            if (p < 0) return false;
+            // beside a field pair, row 7 of its bottom macroblock holds the
+            // sample above left
+            if (!mbs_[p].field) {
+                na = p;
+            } else {
+                na = p + 1;
+                ym = (yn + mh) >> 1;
+            }
+        } else if (top) {
+            int p = pair(3);
+            if (p < 0) return false;
+            if (!mbs_[p].field) {
+                na = p + 1;
+                ym = 2 * yn;
+            } else {
+                na = p;
+            }
+        } else {
+            int p = pair(3);
+            if (p < 0) return false;
+            na = p + 1;
+        }
+    } else if (xn < 0) {
+        int p = pair(0);
+        if (p < 0) return false;
+        bool pf = mbs_[p].field;
+        if (frame && top) {
+            na = pf ? p + (yn & 1) : p;
+            ym = pf ? yn >> 1 : yn;
+        } else if (frame) {
+            na = pf ? p + (yn & 1) : p + 1;
+            ym = pf ? (yn + mh) >> 1 : yn;
+        } else if (top) {
+            if (pf) {
+                na = p;
+            } else if (yn < mh / 2) {
+                na = p;
+                ym = yn << 1;
+            } else {
+                na = p + 1;
+                ym = (yn << 1) - mh;
+            }
+        } else {
+            if (pf) {
+                na = p + 1;
+            } else if (yn < mh / 2) {
+                na = p;
+                ym = (yn << 1) + 1;
+            } else {
+                na = p + 1;
+                ym = (yn << 1) + 1 - mh;
+            }
+        }
+    } else {
+        // above (xn < mw) or above right
+        bool right = xn >= mw;
+        if (frame && !top) {
+            if (right) return false;
+            na = addr - 1;
+        } else {
+            int p = pair(right ? 2 : 1);
+            if (p < 0) return false;
+            if (frame || !top) {
+                na = p + 1;
+            } else if (!mbs_[p].field) {
+                na = p + 1;
+                ym = 2 * yn;
+            } else {
+                na = p;
+            }
+        }
+    }
+    nb_addr = na;
+    xw      = (xn + mw) % mw;
+    yw      = (ym + mh) % mh;
+    return true;
+}
+
 int Decoder::mb_available(int addr, int n) const {
+    if (mbaff_) {
+        // mbAddrA and mbAddrB of clause 6.4.11.1 hold luma locations (-1, 0)
+        // and (0, -1)
+        static const int kX[4] = {-1, 0, 16, -1}, kY[4] = {0, -1, -1, -1};
+        int na, xw, yw;
+        return neighbour_loc(addr, kX[n], kY[n], false, na, xw, yw) ? na : -1;
+    }
     int x = addr % width_mbs_, y = addr / width_mbs_;
     int nx = x, ny = y;
     if (n == 0) nx = x - 1;
@@ -45,22 +208,9 @@ int Decoder::mb_available(int addr, int n) const {
 }
 
 bool Decoder::neighbour_4x4(int addr, int x, int y, int &nb_addr, int &nb_blk) const {
-    int n;
-    if (x < 0 && y < 0)
-        n = 3;
-    else if (x < 0 && y < 16)
-        n = 0;
-    else if (x < 16 && y < 0)
-        n = 1;
-    else if (x < 16 && y < 16)
-        n = -1;
-    else if (x >= 16 && y < 0)
-        n = 2;
-    else
-        return false;
-    nb_addr = (n < 0) ? addr : mb_available(addr, n);
-    if (nb_addr < 0) return false;
-    nb_blk = blk_of((x + 16) % 16, (y + 16) % 16);
+    int xw, yw;
+    if (!neighbour_loc(addr, x, y, false, nb_addr, xw, yw)) return false;
+    nb_blk = blk_of(xw, yw);
     return true;
 }
 
@@ -69,7 +219,7 @@ bool Decoder::neighbour_4x4(int addr, int x, int y, int &nb_addr, int &nb_blk) c
 // ============================================================================
 void Decoder::decode_slice_data(BitReader &r) {
     const Pps &pps = *pps_active_;
-    int addr       = sh_.first_mb;
+    int addr       = sh_.first_mb * (mbaff_ ? 2 : 1);
     mb_qp_         = pps.pic_init_qp + sh_.slice_qp_delta;
     prev_mb_had_delta_ = false;
     bool error     = false;
@@ -82,6 +232,12 @@ void Decoder::decode_slice_data(BitReader &r) {
         cabac_.init_engine(&r);
     }
 
+    // MBAFF pair state: prevMbSkipped, and the bottom macroblock's skip and
+    // field flags when CABAC read them ahead of a skipped top macroblock
+    bool prev_skipped = false;
+    int  bottom_skip  = -1;
+    bool bottom_field = false, bottom_coded = false;
+
     bool more = true;
     while (more) {
         if (sh_.type() != 2 && !pps.cabac) {
@@ -91,13 +247,25 @@ void Decoder::decode_slice_data(BitReader &r) {
                 error    = true;
                 break;
             }
+            prev_skipped = run > 0;
             for (int i = 0; i < run && !error; ++i) {
                 if (addr >= num_mbs_) {
                     err_flag = kErrMbOverrun;
                     error    = true;
                     break;
                 }
-                decode_mb(r, addr, true);
+                bool field = false;
+                if (mbaff_) {
+                    mbs_[addr].slice = slice_num_;
+                    if (addr & 1)
+                        field = mbs_[addr - 1].field;
+                    else if (i + 1 == run && r.more_rbsp_data())
+                        // the bottom macroblock follows with its mb_field_decoding_flag
+                        field = r.peek(1);
+                    else
+                        field = inferred_field(addr);
+                }
+                decode_mb(r, addr, true, field, false);
                 last_decoded_mb_ = addr++;
             }
             if (error) break;
@@ -109,18 +277,53 @@ void Decoder::decode_slice_data(BitReader &r) {
             break;
         }
         bool skipped = false;
+        bool field = false, coded = false;
+        bool top   = (addr & 1) == 0;
+        if (mbaff_) {
+            mbs_[addr].slice = slice_num_;
+            mbs_[addr].field = top ? inferred_field(addr) : mbs_[addr - 1].field;
+            field            = mbs_[addr].field;
+        }
         if (sh_.type() != 2 && pps.cabac) {
             mbs_[addr].slice = slice_num_;
-            skipped          = cabac_mb_skip(addr);
+            if (mbaff_ && !top && bottom_skip >= 0) {
+                skipped = bottom_skip;
+            } else {
+                skipped = cabac_mb_skip(addr);
+            }
+            if (mbaff_ && top && skipped) {
+                // a skipped top macroblock takes the field flag of the bottom one
+                mbs_[addr].skip      = true;
+                mbs_[addr + 1]       = MbData{};
+                mbs_[addr + 1].slice = slice_num_;
+                mbs_[addr + 1].field = field;
+                bottom_skip          = cabac_mb_skip(addr + 1);
+                bottom_coded         = !bottom_skip;
+                bottom_field         = bottom_skip ? field : cabac_field_flag(addr);
+                field                = bottom_field;
+            }
         }
-        if (!decode_mb(r, addr, skipped)) {
+        if (mbaff_ && !skipped) {
+            if (!top && bottom_skip == 0) {
+                field = bottom_field;
+                coded = bottom_coded;
+            } else if (top || prev_skipped) {
+                field = pps.cabac ? cabac_field_flag(addr) : r.bit();
+                coded = true;
+            }
+        }
+        if (!top) bottom_skip = -1;
+        if (!decode_mb(r, addr, skipped, field, coded)) {
             err_flag = r.overrun() ? kErrTruncated : kErrSyntax;
             error    = true;
             break;
         }
+        if (pps.cabac) prev_skipped = skipped;
         last_decoded_mb_ = addr++;
         if (!pps.cabac) {
             more = r.more_rbsp_data();
+        } else if (mbaff_ && top) {
+            more = true;
         } else {
             more = !cabac_.decode_terminate();
             // x264 pads the arithmetic code word before the stop bit, so a
@@ -156,11 +359,14 @@ void Decoder::decode_slice_data(BitReader &r) {
 // ============================================================================
 // Macroblock layer (clause 7.3.5)
 // ============================================================================
-bool Decoder::decode_mb(BitReader &r, int addr, bool skipped) {
-    MbData &mb = mbs_[addr];
-    mb         = MbData{};
-    mb.slice   = slice_num_;
+bool Decoder::decode_mb(BitReader &r, int addr, bool skipped, bool field, bool field_coded) {
+    MbData &mb     = mbs_[addr];
+    mb             = MbData{};
+    mb.slice       = slice_num_;
+    mb.field       = field;
+    mb.field_coded = field_coded;
     memset(mb.ref_idx, -1, sizeof(mb.ref_idx));
+    memset(mb.ref_par, -1, sizeof(mb.ref_par));
     for (int l = 0; l < 2; ++l)
         for (int b = 0; b < 16; ++b) mb.ref_pic[l][b] = -1;
     memset(&coef_, 0, sizeof(coef_));
@@ -277,7 +483,8 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
         return !r.overrun();
     }
 
-    int  num_ref[2] = {sh_.num_ref_idx_active[0], sh_.num_ref_idx_active[1]};
+    // field macroblocks index the field list, twice as long (clause 8.4.2.1)
+    int  num_ref[2] = {sh_.num_ref_idx_active[0] << mb.field, sh_.num_ref_idx_active[1] << mb.field};
     auto read_ref   = [&](int list) -> int {
         int range = num_ref[list] - 1;
         if (range == 1) return 1 - int(r.bit());
@@ -391,12 +598,11 @@ bool Decoder::parse_residual(BitReader &r, MbData &mb) {
             av_a = neighbour_4x4(addr, x - 1, y, a_addr, a_blk);
             av_b = neighbour_4x4(addr, x, y - 1, b_addr, b_blk);
         } else {
-            int cx = (blk & 1) * 4, cy = (blk >> 1) * 4;
-            // chroma neighbours reuse the luma geometry at twice the scale
-            av_a = neighbour_4x4(addr, 2 * cx - 1, 2 * cy, a_addr, a_blk);
-            av_b = neighbour_4x4(addr, 2 * cx, 2 * cy - 1, b_addr, b_blk);
-            if (av_a) a_blk = ((kBlkY[a_blk] * 4 % 16) / 8) * 2 + (kBlkX[a_blk] * 4 % 16) / 8;
-            if (av_b) b_blk = ((kBlkY[b_blk] * 4 % 16) / 8) * 2 + (kBlkX[b_blk] * 4 % 16) / 8;
+            int cx = (blk & 1) * 4, cy = (blk >> 1) * 4, xw, yw;
+            av_a = neighbour_loc(addr, cx - 1, cy, true, a_addr, xw, yw);
+            if (av_a) a_blk = (yw / 4) * 2 + xw / 4;
+            av_b = neighbour_loc(addr, cx, cy - 1, true, b_addr, xw, yw);
+            if (av_b) b_blk = (yw / 4) * 2 + xw / 4;
         }
         if (av_a) na = mbs_[a_addr].total_coeff[plane][a_blk];
         if (av_b) nb = mbs_[b_addr].total_coeff[plane][b_blk];
@@ -509,7 +715,7 @@ bool Decoder::parse_mb_cabac(MbData &mb) {
         return !reader_->overrun();
     }
 
-    int  num_ref[2]  = {sh_.num_ref_idx_active[0], sh_.num_ref_idx_active[1]};
+    int  num_ref[2]  = {sh_.num_ref_idx_active[0] << mb.field, sh_.num_ref_idx_active[1] << mb.field};
     bool small_parts = false;
 
     if (mb.kind == kMbI16) {
@@ -631,6 +837,14 @@ int Decoder::cabac_mb_skip(int addr) {
     return cabac_.decode_decision((sh_.type() == 0 ? 11 : 24) + inc);
 }
 
+int Decoder::cabac_field_flag(int addr) {
+    int inc = 0;
+    int a = pair_available(addr, 0), b = pair_available(addr, 1);
+    if (a >= 0 && mbs_[a].field) ++inc;
+    if (b >= 0 && mbs_[b].field) ++inc;
+    return cabac_.decode_decision(70 + inc);
+}
+
 int Decoder::cabac_mb_type_i(int off, bool slice_i, int addr) {
     int b0;
     if (slice_i) {
@@ -708,7 +922,9 @@ int Decoder::cabac_ref_idx(int addr, const MbData &mb, int list, int blk) {
         const MbData &m = (na == addr) ? mb : mbs_[na];
         if (m.skip || m.intra || m.kind == kMbBDirect) continue;
         if (m.kind == kMbB && m.mb_type == 22 && m.sub_direct[nb >> 2]) continue;
-        if (m.ref_idx[list][nb] > 0) inc += (n == 0) ? 1 : 2;
+        // a frame macroblock sees a field neighbour's index halved
+        int zero_limit = (!mb.field && m.field) ? 1 : 0;
+        if (m.ref_idx[list][nb] > zero_limit) inc += (n == 0) ? 1 : 2;
     }
     int ref = 0;
     int ctx = 54 + inc;
@@ -727,7 +943,10 @@ int Decoder::cabac_mvd(int addr, const MbData &mb, int list, int blk, int comp) 
         int na, nb;
         if (!neighbour_4x4(addr, n == 0 ? x - 1 : x, n == 0 ? y : y - 1, na, nb)) continue;
         const MbData &m = (na == addr) ? mb : mbs_[na];
-        sum += m.mvd[list][nb][comp];
+        int abs_mvd     = m.mvd[list][nb][comp];
+        if (comp && !mb.field && m.field) abs_mvd *= 2;
+        if (comp && mb.field && !m.field) abs_mvd /= 2;
+        sum += abs_mvd;
     }
     int base = comp ? 47 : 40;
     int inc  = sum < 3 ? 0 : sum > 32 ? 2 : 1;
@@ -813,9 +1032,9 @@ int Decoder::cabac_cbf_ctx(int addr, const MbData &mb, int cat, int blk) {
             found = na >= 0;
         } else if (cat == 4) {
             int c = blk & 3;
-            int cx = (c & 1) * 4, cy = (c >> 1) * 4;
-            found = neighbour_4x4(addr, n == 0 ? 2 * cx - 1 : 2 * cx, n == 0 ? 2 * cy : 2 * cy - 1, na, nb);
-            if (found) nb = ((kBlkY[nb] * 4) / 8) * 2 + (kBlkX[nb] * 4) / 8;
+            int cx = (c & 1) * 4, cy = (c >> 1) * 4, xw, yw;
+            found = neighbour_loc(addr, n == 0 ? cx - 1 : cx, n == 0 ? cy : cy - 1, true, na, xw, yw);
+            if (found) nb = (yw / 4) * 2 + xw / 4;
         } else {
             int x = kBlkX[blk] * 4, y = kBlkY[blk] * 4;
             found = neighbour_4x4(addr, n == 0 ? x - 1 : x, n == 0 ? y : y - 1, na, nb);
@@ -871,8 +1090,11 @@ bool Decoder::cabac_residual_block(int addr, MbData &mb, int cat, int blk, int *
         mb.cbf_luma |= 0xfu << (blk * 4);
     }
 
-    int sig_base  = (cat == 5) ? 402 : 105 + kSigOff[cat];
-    int last_base = (cat == 5) ? 417 : 166 + kSigOff[cat];
+    // field macroblocks have their own significance map contexts
+    bool fld      = mb.field;
+    int sig_base  = (cat == 5) ? (fld ? 436 : 402) : (fld ? 277 : 105) + kSigOff[cat];
+    int last_base = (cat == 5) ? (fld ? 451 : 417) : (fld ? 338 : 166) + kSigOff[cat];
+    const uint8_t *sig8 = fld ? kSigCtx8x8Field : kSigCtx8x8Frame;
     int abs_base  = (cat == 5) ? 426 : 227 + kAbsOff[cat];
 
     // significance map
@@ -880,7 +1102,7 @@ bool Decoder::cabac_residual_block(int addr, MbData &mb, int cat, int blk, int *
     int  num     = max_coeff;
     int  i       = 0;
     for (; i < num - 1; ++i) {
-        int inc_s = (cat == 3) ? std::min(i, 2) : (cat == 5) ? kSigCtx8x8Frame[i] : i;
+        int inc_s = (cat == 3) ? std::min(i, 2) : (cat == 5) ? sig8[i] : i;
         int inc_l = (cat == 3) ? std::min(i, 2) : (cat == 5) ? kLastCtx8x8[i] : i;
         if (cabac_.decode_decision(sig_base + inc_s)) {
             sig[i] = true;
@@ -939,6 +1161,15 @@ void Decoder::neighbour_motion(int addr, const MbData &mb, int list, int x, int 
     }
     mvx = m.mv[list][nb][0];
     mvy = m.mv[list][nb][1];
+
+    // field and frame neighbours in MBAFF (clause 8.4.1.3.1)
+    if (mb.field && !m.field) {
+        mvy /= 2;
+        ref *= 2;
+    } else if (!mb.field && m.field) {
+        mvy *= 2;
+        ref >>= 1;
+    }
 }
 
 static thread_local bool g_done[16];
@@ -1062,34 +1293,82 @@ void Decoder::derive_motion(MbData &mb, int addr) {
         }
     }
 
-    // picture identities for deblocking and co-located use
+    // picture identities for deblocking and co-located use; a field
+    // macroblock refers to one parity of a frame
     for (int list = 0; list < 2; ++list)
         for (int b = 0; b < 16; ++b) {
             int ref = mb.ref_idx[list][b];
+            if (mb.field) {
+                int parity;
+                const PicPtr &pic   = field_ref(list, ref, addr, parity);
+                mb.ref_pic[list][b] = pic ? pic->id : -1;
+                mb.ref_par[list][b] = int8_t(pic ? parity : -1);
+                continue;
+            }
             mb.ref_pic[list][b] = (ref >= 0 && ref < int(ref_list_[list].size()) && ref_list_[list][ref])
                                       ? ref_list_[list][ref]->id
                                       : -1;
         }
 }
 
+// Entry of the field reference list of a field macroblock: each frame gives
+// its field of the macroblock's parity, then the other one (clause 8.2.4.2.5)
+const PicPtr &Decoder::field_ref(int list, int ref, int addr, int &parity) const {
+    static const PicPtr kNone;
+    parity = ref_parity(addr, ref);
+    if (ref < 0 || (ref >> 1) >= int(ref_list_[list].size())) return kNone;
+    return ref_list_[list][ref >> 1];
+}
+
 // ============================================================================
 // Direct prediction (clause 8.4.1.2)
 // ============================================================================
+// Co-located macroblock and 4x4 block for the block whose upper-left corner
+// is that of luma4x4BlkIdx cblk (clause 8.4.1.2.1); scale 0 is One_To_One,
+// 1 Frm_To_Fld and 2 Fld_To_Frm
+bool Decoder::col_block(int addr, int cblk, const PicPtr &col_pic, const MbMotion *&col, int &blk, int &scale) const {
+    col   = nullptr;
+    scale = 0;
+    if (!col_pic || addr >= int(col_pic->motion.size())) return false;
+    int x = kBlkX[cblk] * 4, y = kBlkY[cblk] * 4;
+    int col_addr = addr, ym = y;
+    if (mbaff_) {
+        bool cur_field = mbs_[addr].field, col_field = col_pic->motion[addr].field;
+        if (!cur_field && col_field) {
+            int top_diff = std::abs(col_pic->poc_top - cur_poc_);
+            int bot_diff = std::abs(col_pic->poc_bottom - cur_poc_);
+            col_addr     = (addr & ~1) + (top_diff < bot_diff ? 0 : 1);
+            ym           = 8 * (addr & 1) + 4 * (y / 8);
+            scale        = 2;
+        } else if (cur_field && !col_field) {
+            col_addr = (addr & ~1) + y / 8;
+            ym       = (2 * y) % 16;
+            scale    = 1;
+        }
+    }
+    col = &col_pic->motion[col_addr];
+    blk = blk_of(x, ym);
+    return true;
+}
+
 void Decoder::derive_direct(MbData &mb, int addr, int sub_lo, int sub_hi) {
     const PicPtr &col_pic = ref_list_[1].empty() ? PicPtr() : ref_list_[1][0];
-    const MbMotion *col   = (col_pic && addr < int(col_pic->motion.size())) ? &col_pic->motion[addr] : nullptr;
     bool infer8           = sps_active_->direct_8x8_inference;
 
-    auto col_motion = [&](int blk, int &ref_col, int &mvx, int &mvy, int &pic_col) {
+    // motion of the co-located block, list 0 first
+    auto col_motion = [&](int cblk, int &ref_col, int &mvx, int &mvy, int &pic_col, int &par_col, int &scale) {
         ref_col = -1;
         mvx = mvy = 0;
-        pic_col   = -1;
-        if (!col || col->intra) return;
-        int l = (col->ref_idx[0][blk] >= 0) ? 0 : 1;
+        pic_col = par_col = -1;
+        const MbMotion *col;
+        int blk;
+        if (!col_block(addr, cblk, col_pic, col, blk, scale) || col->intra) return;
+        int l   = (col->ref_idx[0][blk] >= 0) ? 0 : 1;
         ref_col = col->ref_idx[l][blk];
         mvx     = col->mv[l][blk][0];
         mvy     = col->mv[l][blk][1];
         pic_col = col->ref_pic[l][blk];
+        par_col = col->ref_par[l][blk];
     };
 
     if (sh_.direct_spatial) {
@@ -1117,13 +1396,14 @@ void Decoder::derive_direct(MbData &mb, int addr, int sub_lo, int sub_hi) {
             if (!zero && ref[list] >= 0) mv_pred(addr, mb, list, ref[list], 0, 0, 16, 16, 0, mvp[list][0], mvp[list][1]);
         for (int i = 0; i < 16; ++i) g_done[i] = saved[i];
 
+        // the vertical co-located vector is used unscaled here
         bool col_short = col_pic && !col_pic->long_ref;
         for (int s = sub_lo; s < sub_hi; ++s) {
             for (int k = 0; k < 4; ++k) {
                 int blk = s * 4 + k;
                 int cblk = infer8 ? s * 5 : blk;
-                int rcol, cmx, cmy, pcol;
-                col_motion(cblk, rcol, cmx, cmy, pcol);
+                int rcol, cmx, cmy, pcol, ppar, scale;
+                col_motion(cblk, rcol, cmx, cmy, pcol, ppar, scale);
                 bool col_zero = col_short && rcol == 0 && cmx >= -1 && cmx <= 1 && cmy >= -1 && cmy <= 1;
                 for (int list = 0; list < 2; ++list) {
                     mb.ref_idx[list][blk] = int8_t(ref[list] < 0 ? -1 : ref[list]);
@@ -1137,31 +1417,55 @@ void Decoder::derive_direct(MbData &mb, int addr, int sub_lo, int sub_hi) {
         return;
     }
 
-    // temporal
+    // temporal (clause 8.4.1.2.3)
+    bool field = mbs_[addr].field;
+    int  cur_par = addr & 1;
     for (int s = sub_lo; s < sub_hi; ++s) {
         for (int k = 0; k < 4; ++k) {
             int blk  = s * 4 + k;
             int cblk = infer8 ? s * 5 : blk;
-            int rcol, cmx, cmy, pcol;
-            col_motion(cblk, rcol, cmx, cmy, pcol);
+            int rcol, cmx, cmy, pcol, ppar, scale;
+            col_motion(cblk, rcol, cmx, cmy, pcol, ppar, scale);
+            if (scale == 1) cmy /= 2;
+            if (scale == 2) cmy *= 2;
+
+            // refIdxL0 of the picture the co-located block referred to; a
+            // field macroblock over a frame takes the field of its own parity
             int ref0 = 0;
             if (rcol >= 0) {
                 ref0 = -1;
-                for (int i = 0; i < int(ref_list_[0].size()); ++i)
-                    if (ref_list_[0][i] && ref_list_[0][i]->id == pcol) {
-                        ref0 = i;
-                        break;
+                int n = int(ref_list_[0].size());
+                for (int i = 0; i < (field ? 2 * n : n) && ref0 < 0; ++i) {
+                    if (!field) {
+                        if (ref_list_[0][i] && ref_list_[0][i]->id == pcol) ref0 = i;
+                        continue;
                     }
+                    int par;
+                    const PicPtr &p = field_ref(0, i, addr, par);
+                    if (p && p->id == pcol && par == (scale == 1 ? cur_par : ppar)) ref0 = i;
+                }
                 if (ref0 < 0) {
                     ref0 = 0;
                     pic_errors_ |= kErrMissingRef;
                 }
             }
-            const PicPtr &p0 = ref_list_[0].empty() ? PicPtr() : ref_list_[0][ref0];
             int mv0x = cmx, mv0y = cmy, mv1x = 0, mv1y = 0;
+            PicPtr p0;
+            int poc_cur = cur_poc_, poc0 = 0, poc1 = 0;
+            if (field) {
+                int par;
+                p0      = field_ref(0, ref0, addr, par);
+                poc_cur = cur_par ? cur_poc_bottom_ : cur_poc_top_;
+                if (p0) poc0 = field_poc(*p0, par);
+                if (col_pic) poc1 = field_poc(*col_pic, cur_par);
+            } else {
+                if (!ref_list_[0].empty()) p0 = ref_list_[0][ref0];
+                if (p0) poc0 = p0->poc;
+                if (col_pic) poc1 = col_pic->poc;
+            }
             if (p0 && col_pic) {
-                int tb = clip3(-128, 127, cur_poc_ - p0->poc);
-                int td = clip3(-128, 127, col_pic->poc - p0->poc);
+                int tb = clip3(-128, 127, poc_cur - poc0);
+                int td = clip3(-128, 127, poc1 - poc0);
                 if (!p0->long_ref && td != 0) {
                     int tx  = (16384 + std::abs(td / 2)) / td;
                     int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);

@@ -97,10 +97,14 @@ void ids_weighted_pred(const uint8_t *p0, const uint8_t *p1, int flags, int expl
 // ============================================================================
 int ids_boundary_strength(const ids_bs_inputs *in) {
     BsInputs b{};
-    b.mb_edge = in->mb_edge;
+    b.mb_edge    = in->mb_edge;
+    b.vertical   = in->vertical;
+    b.mixed_edge = in->mixed_edge;
+    b.mbaff      = in->mbaff;
     for (int s = 0; s < 2; ++s) {
         b.intra[s]   = in->intra[s];
         b.nonzero[s] = in->nonzero[s];
+        b.field[s]   = in->field[s];
         for (int l = 0; l < 2; ++l) {
             b.ref_pic[s][l] = in->ref_pic[s][l];
             b.mv[s][l][0]   = in->mv[s][l][0];

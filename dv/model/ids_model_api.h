@@ -66,8 +66,13 @@ typedef struct {
     int     mb_edge;
     int     intra[2];       /* [p, q] */
     int     nonzero[2];
-    int     ref_pic[2][2];  /* [p, q][list], -1 when unused */
+    int     ref_pic[2][2];  /* [p, q][list], -1 when unused; a field is its own picture */
     int16_t mv[2][2][2];    /* [p, q][list][x, y], quarter samples */
+    /* MBAFF; all zero for a progressive frame */
+    int     vertical;       /* vertical edge */
+    int     field[2];       /* [p, q] in a field macroblock */
+    int     mixed_edge;     /* between a frame and a field macroblock pair */
+    int     mbaff;          /* edge of an MBAFF frame */
 } ids_bs_inputs;
 int  ids_boundary_strength(const ids_bs_inputs *in);
 /* indexA and indexB from qPav and the slice offsets (FilterOffsetA/B) */

@@ -2,6 +2,7 @@
 // ids_recon.cpp : intra and inter prediction, residual reconstruction
 // ============================================================================
 #include <algorithm>
+#include <cstdlib>
 #include <cstring>
 #include "ids_decoder.h"
 #include "ids_dsp.h"
@@ -22,65 +23,87 @@ inline int blk_of(int x, int y) { return kBlkIdx[(y >> 2) * 4 + (x >> 2)]; }
 // ============================================================================
 // Intra reference samples
 // ============================================================================
+// Each neighbouring sample is located through clause 6.4.12, so in MBAFF the
+// left column of a frame macroblock beside a field pair alternates between
+// the two macroblocks of that pair.
 void Decoder::intra_refs_luma(int addr, int x, int y, int size, IntraRefs &refs, bool for_blk) {
     bool constrained = pps_active_->constrained_intra_pred;
-    auto usable      = [&](int nx, int ny, bool in_order) {
-        int na, nb;
-        if (!neighbour_4x4(addr, nx, ny, na, nb)) return false;
-        if (na == addr) {
-            if (!in_order) return true;
-            return nb < blk_of(x, y) || (size == 8 && (nb >> 2) < (blk_of(x, y) >> 2));
-        }
-        return !(constrained && !mbs_[na].intra);
-    };
-    int mbx = (addr % width_mbs_) * 16, mby = (addr / width_mbs_) * 16;
-    int stride = cur_->width;
+    int  stride      = cur_->width;
     const uint8_t *pic = cur_->y.data();
-    refs.left_ok     = usable(x - 1, y, false);
-    refs.top_ok      = usable(x, y - 1, false);
-    refs.topleft_ok  = usable(x - 1, y - 1, false);
-    refs.topright_ok = for_blk ? usable(x + size, y - 1, true) : false;
+    auto sample = [&](int nx, int ny, bool in_order, int &value) {
+        int na, xw, yw;
+        if (!neighbour_loc(addr, nx, ny, false, na, xw, yw)) return false;
+        if (na == addr) {
+            int nb = blk_of(nx, ny), cur = blk_of(x, y);
+            if (in_order && !(nb < cur || (size == 8 && (nb >> 2) < (cur >> 2)))) return false;
+        } else if (constrained && !mbs_[na].intra) {
+            return false;
+        }
+        int ox, oy, step;
+        mb_origin(na, false, ox, oy, step);
+        value = pic[(oy + yw * step) * stride + ox + xw];
+        return true;
+    };
+    int n = (size == 16) ? 16 : 2 * size;
+    int *top = refs.top(), *left = refs.left();
+    for (int i = -1; i < n; ++i) top[i] = 128;
+    for (int i = 0; i < size; ++i) left[i] = 128;
+    int v[16];
+    refs.top_ok = true;
+    for (int i = 0; i < size; ++i) refs.top_ok &= sample(x + i, y - 1, false, v[i]);
+    if (refs.top_ok)
+        for (int i = 0; i < size; ++i) top[i] = v[i];
+    refs.topright_ok = for_blk;
+    for (int i = size; i < n && for_blk; ++i) refs.topright_ok &= sample(x + i, y - 1, true, v[i - size]);
     if (for_blk && refs.topright_ok && x + size < 16 && y - 1 >= 0) {
         // the top-right block inside the macroblock must precede this one
         int nb = blk_of(x + size, y - 1);
         int cur = blk_of(x, y);
         refs.topright_ok = (size == 4) ? nb < cur : (nb >> 2) < (cur >> 2);
     }
-    int n = (size == 16) ? 16 : 2 * size;
-    int *top = refs.top(), *left = refs.left();
-    for (int i = -1; i < n; ++i) top[i] = 128;
-    for (int i = 0; i < size; ++i) left[i] = 128;
-    int px = mbx + x, py = mby + y;
-    if (refs.top_ok)
-        for (int i = 0; i < size; ++i) top[i] = pic[(py - 1) * stride + px + i];
     if (refs.topright_ok)
-        for (int i = size; i < n; ++i) top[i] = pic[(py - 1) * stride + px + i];
+        for (int i = size; i < n; ++i) top[i] = v[i - size];
+    refs.left_ok = true;
+    for (int i = 0; i < size; ++i) refs.left_ok &= sample(x - 1, y + i, false, v[i]);
     if (refs.left_ok)
-        for (int i = 0; i < size; ++i) left[i] = pic[(py + i) * stride + px - 1];
-    if (refs.topleft_ok) top[-1] = pic[(py - 1) * stride + px - 1];
+        for (int i = 0; i < size; ++i) left[i] = v[i];
+    refs.topleft_ok = sample(x - 1, y - 1, false, v[0]);
+    if (refs.topleft_ok) top[-1] = v[0];
     left[-1] = top[-1];
 }
 
 void Decoder::intra_refs_chroma(int addr, int plane, IntraRefs &refs) {
     bool constrained = pps_active_->constrained_intra_pred;
-    auto usable      = [&](int n) {
-        int na = mb_available(addr, n);
-        return na >= 0 && !(constrained && !mbs_[na].intra);
-    };
-    int cx = (addr % width_mbs_) * 8, cy = (addr / width_mbs_) * 8;
-    int stride = cur_->width / 2;
+    int  stride      = cur_->width / 2;
     const uint8_t *pic = (plane == 1) ? cur_->u.data() : cur_->v.data();
-    refs.left_ok    = usable(0);
-    refs.top_ok     = usable(1);
-    refs.topleft_ok = usable(3);
+    auto sample = [&](int nx, int ny, int &value) {
+        int na, xw, yw;
+        if (!neighbour_loc(addr, nx, ny, true, na, xw, yw)) return false;
+        if (constrained && !mbs_[na].intra) return false;
+        int ox, oy, step;
+        mb_origin(na, true, ox, oy, step);
+        value = pic[(oy + yw * step) * stride + ox + xw];
+        return true;
+    };
     int *top = refs.top(), *left = refs.left();
     for (int i = -1; i < 8; ++i) top[i] = 128;
     for (int i = 0; i < 8; ++i) left[i] = 128;
+    int v[8];
+    refs.top_ok = true;
+    for (int i = 0; i < 8; ++i) refs.top_ok &= sample(i, -1, v[i]);
     if (refs.top_ok)
-        for (int i = 0; i < 8; ++i) top[i] = pic[(cy - 1) * stride + cx + i];
-    if (refs.left_ok)
-        for (int i = 0; i < 8; ++i) left[i] = pic[(cy + i) * stride + cx - 1];
-    if (refs.topleft_ok) top[-1] = pic[(cy - 1) * stride + cx - 1];
+        for (int i = 0; i < 8; ++i) top[i] = v[i];
+
+    // the two halves of the left column can differ in availability only
+    // under constrained intra prediction in MBAFF
+    bool half_ok[2] = {true, true};
+    for (int i = 0; i < 8; ++i) half_ok[i / 4] &= sample(-1, i, v[i]);
+    refs.left_ok        = half_ok[0] && half_ok[1];
+    refs.left_half_only = (half_ok[0] == half_ok[1]) ? -1 : half_ok[0] ? 0 : 1;
+    for (int i = 0; i < 8; ++i)
+        if (half_ok[i / 4]) left[i] = v[i];
+    refs.topleft_ok = sample(-1, -1, v[0]);
+    if (refs.topleft_ok) top[-1] = v[0];
     left[-1] = top[-1];
 }
 
@@ -89,10 +112,14 @@ void Decoder::intra_refs_chroma(int addr, int plane, IntraRefs &refs) {
 // ============================================================================
 void Decoder::reconstruct_mb(int addr) {
     MbData &mb = mbs_[addr];
-    int mbx = (addr % width_mbs_) * 16, mby = (addr / width_mbs_) * 16;
-    int ys  = cur_->width, cs = cur_->width / 2;
-    uint8_t *py  = cur_->y.data() + mby * ys + mbx;
-    uint8_t *pc[2] = {cur_->u.data() + (mby / 2) * cs + mbx / 2, cur_->v.data() + (mby / 2) * cs + mbx / 2};
+    int ox, oy, step, cox, coy, cstep;
+    mb_origin(addr, false, ox, oy, step);
+    mb_origin(addr, true, cox, coy, cstep);
+    int ys = cur_->width * step, cs = cur_->width / 2 * cstep;
+    uint8_t *py    = cur_->y.data() + oy * cur_->width + ox;
+    uint8_t *pc[2] = {cur_->u.data() + coy * (cur_->width / 2) + cox, cur_->v.data() + coy * (cur_->width / 2) + cox};
+    const uint8_t *scan4 = mb.field ? kField4x4 : kZigzag4x4;
+    const uint8_t *scan8 = mb.field ? kField8x8 : kZigzag8x8;
     memset(g_res, 0, sizeof(g_res));
     for (int b = 0; b < 16; ++b) mb.nonzero[b] = false;
 
@@ -113,7 +140,7 @@ void Decoder::reconstruct_mb(int addr) {
         int c[16] = {};
         bool any = has_dc && dc != 0;
         for (int k = 0; k < 16; ++k) {
-            c[kZigzag4x4[k]] = coef_.luma[blk][k];
+            c[scan4[k]] = coef_.luma[blk][k];
             any |= coef_.luma[blk][k] != 0;
         }
         if (!any) {
@@ -174,8 +201,8 @@ void Decoder::reconstruct_mb(int addr) {
                 int c[64] = {}, res[64] = {};
                 bool any = false;
                 for (int k = 0; k < 64; ++k) {
-                    c[kZigzag8x8[k]] = coef_.luma8[blk / 4][k];
-                    any |= c[kZigzag8x8[k]] != 0;
+                    c[scan8[k]] = coef_.luma8[blk / 4][k];
+                    any |= c[scan8[k]] != 0;
                 }
                 if (any) {
                     dequant8x8(c, w8, mb.qp);
@@ -191,7 +218,7 @@ void Decoder::reconstruct_mb(int addr) {
         intra_refs_luma(addr, 0, 0, 16, refs, false);
         intra_pred_16x16(refs, mb.i16_mode, g_pred[0], 16);
         int dc[16];
-        for (int k = 0; k < 16; ++k) dc[kZigzag4x4[k]] = coef_.luma_dc[k];
+        for (int k = 0; k < 16; ++k) dc[scan4[k]] = coef_.luma_dc[k];
         luma_dc_transform(dc, scale4_[0], mb.qp);
         for (int blk = 0; blk < 16; ++blk) {
             int x = kBlkX[blk] * 4, y = kBlkY[blk] * 4;
@@ -211,8 +238,8 @@ void Decoder::reconstruct_mb(int addr) {
                 int c[64] = {}, res[64] = {};
                 bool any = false;
                 for (int k = 0; k < 64; ++k) {
-                    c[kZigzag8x8[k]] = coef_.luma8[b8][k];
-                    any |= c[kZigzag8x8[k]] != 0;
+                    c[scan8[k]] = coef_.luma8[b8][k];
+                    any |= c[scan8[k]] != 0;
                 }
                 if (any) {
                     dequant8x8(c, w8, mb.qp);
@@ -249,8 +276,8 @@ void Decoder::reconstruct_mb(int addr) {
             int cc[16] = {}, res[16] = {};
             bool any = dc[blk] != 0;
             for (int k = 1; k < 16; ++k) {
-                cc[kZigzag4x4[k]] = coef_.chroma_ac[c][blk][k];
-                any |= cc[kZigzag4x4[k]] != 0;
+                cc[scan4[k]] = coef_.chroma_ac[c][blk][k];
+                any |= cc[scan4[k]] != 0;
             }
             if (any) {
                 dequant4x4(cc, scale4_[list], mb.qpc[c], true);
@@ -269,7 +296,10 @@ void Decoder::reconstruct_mb(int addr) {
 // ============================================================================
 void Decoder::inter_pred_mb(int addr, uint8_t pred_y[256], uint8_t pred_u[64], uint8_t pred_v[64]) {
     MbData &mb = mbs_[addr];
-    int mbx = (addr % width_mbs_) * 16, mby = (addr / width_mbs_) * 16;
+    int mbx, mby, step;
+    mb_origin(addr, false, mbx, mby, step);
+    // a field macroblock predicts from fields, its origin in field rows
+    if (mb.field) mby >>= 1;
     const Pps &pps = *pps_active_;
     int type       = sh_.type();
     int wp_mode    = (type == 0) ? (pps.weighted_pred ? 1 : 0) : (type == 1) ? pps.weighted_bipred_idc : 0;
@@ -282,15 +312,34 @@ void Decoder::inter_pred_mb(int addr, uint8_t pred_y[256], uint8_t pred_u[64], u
         for (int list = 0; list < 2; ++list) {
             int ref = mb.ref_idx[list][blk];
             if (ref < 0) continue;
-            PicPtr pic = (ref < int(ref_list_[list].size())) ? ref_list_[list][ref] : PicPtr();
+            int parity = 0;
+            PicPtr pic;
+            if (mb.field)
+                pic = field_ref(list, ref, addr, parity);
+            else if (ref < int(ref_list_[list].size()))
+                pic = ref_list_[list][ref];
             if (!pic) pic = concealment_ref();
             if (!pic) continue;
             refs[list] = ref;
             flags |= 1 << list;
-            PlaneRef py{pic->y.data(), pic->width, pic->width, pic->height};
-            PlaneRef pu{pic->u.data(), pic->width / 2, pic->width / 2, pic->height / 2};
-            PlaneRef pv{pic->v.data(), pic->width / 2, pic->width / 2, pic->height / 2};
+            int w = pic->width, h = pic->height, cw = w / 2, ch = h / 2;
             int mvx = mb.mv[list][blk][0], mvy = mb.mv[list][blk][1];
+            int cmvy = mvy;
+            if (mb.field) {
+                PlaneRef py{pic->y.data() + parity * w, 2 * w, w, h / 2};
+                PlaneRef pu{pic->u.data() + parity * cw, 2 * cw, cw, ch / 2};
+                PlaneRef pv{pic->v.data() + parity * cw, 2 * cw, cw, ch / 2};
+                // chroma of the other parity sits a quarter chroma field row
+                // away (table 8-10)
+                if (parity != (addr & 1)) cmvy += parity ? -2 : 2;
+                luma_interp(py, mbx + bx, mby + by, mvx, mvy, 4, 4, ly[list], 4);
+                chroma_interp(pu, (mbx + bx) / 2, (mby + by) / 2, mvx, cmvy, 2, 2, lu[list], 2);
+                chroma_interp(pv, (mbx + bx) / 2, (mby + by) / 2, mvx, cmvy, 2, 2, lv[list], 2);
+                continue;
+            }
+            PlaneRef py{pic->y.data(), w, w, h};
+            PlaneRef pu{pic->u.data(), cw, cw, ch};
+            PlaneRef pv{pic->v.data(), cw, cw, ch};
             luma_interp(py, mbx + bx, mby + by, mvx, mvy, 4, 4, ly[list], 4);
             chroma_interp(pu, (mbx + bx) / 2, (mby + by) / 2, mvx, mvy, 2, 2, lu[list], 2);
             chroma_interp(pv, (mbx + bx) / 2, (mby + by) / 2, mvx, mvy, 2, 2, lv[list], 2);
@@ -305,31 +354,38 @@ void Decoder::inter_pred_mb(int addr, uint8_t pred_y[256], uint8_t pred_u[64], u
         // weights
         int explicit_mode = 0, lwd = 0, w0 = 1, w1 = 1, o0 = 0, o1 = 0;
         int cwd = 0, cw0[2] = {1, 1}, cw1[2] = {1, 1}, co0[2] = {0, 0}, co1[2] = {0, 0};
+        int wp_refs[2] = {refs[0] >> mb.field, refs[1] >> mb.field};
         if (wp_mode == 1) {
             explicit_mode = 1;
             lwd = sh_.luma_log2_wd;
             cwd = sh_.chroma_log2_wd;
             if (refs[0] >= 0) {
-                w0 = sh_.luma_weight[0][refs[0]];
-                o0 = sh_.luma_offset[0][refs[0]];
+                w0 = sh_.luma_weight[0][wp_refs[0]];
+                o0 = sh_.luma_offset[0][wp_refs[0]];
                 for (int c = 0; c < 2; ++c) {
-                    cw0[c] = sh_.chroma_weight[0][refs[0]][c];
-                    co0[c] = sh_.chroma_offset[0][refs[0]][c];
+                    cw0[c] = sh_.chroma_weight[0][wp_refs[0]][c];
+                    co0[c] = sh_.chroma_offset[0][wp_refs[0]][c];
                 }
             }
             if (refs[1] >= 0) {
-                w1 = sh_.luma_weight[1][refs[1]];
-                o1 = sh_.luma_offset[1][refs[1]];
+                w1 = sh_.luma_weight[1][wp_refs[1]];
+                o1 = sh_.luma_offset[1][wp_refs[1]];
                 for (int c = 0; c < 2; ++c) {
-                    cw1[c] = sh_.chroma_weight[1][refs[1]][c];
-                    co1[c] = sh_.chroma_offset[1][refs[1]][c];
+                    cw1[c] = sh_.chroma_weight[1][wp_refs[1]][c];
+                    co1[c] = sh_.chroma_offset[1][wp_refs[1]][c];
                 }
             }
         } else if (wp_mode == 2 && flags == 3) {
             explicit_mode = 1;
             lwd = cwd = 5;
-            w0 = cw0[0] = cw0[1] = implicit_w_[refs[0]][refs[1]][0];
-            w1 = cw1[0] = cw1[1] = implicit_w_[refs[0]][refs[1]][1];
+            if (mb.field) {
+                implicit_weights(addr, refs[0], refs[1], w0, w1);
+            } else {
+                w0 = implicit_w_[refs[0]][refs[1]][0];
+                w1 = implicit_w_[refs[0]][refs[1]][1];
+            }
+            cw0[0] = cw0[1] = w0;
+            cw1[0] = cw1[1] = w1;
         }
         uint8_t out[16];
         weighted_pred(ly[0], ly[1], flags, explicit_mode, lwd, w0, w1, o0, o1, 4, 4, 4, out);
@@ -338,6 +394,27 @@ void Decoder::inter_pred_mb(int addr, uint8_t pred_y[256], uint8_t pred_u[64], u
         for (int k = 0; k < 4; ++k) pred_u[(by / 2 + k / 2) * 8 + bx / 2 + k % 2] = out[k];
         weighted_pred(lv[0], lv[1], flags, explicit_mode, cwd, cw0[1], cw1[1], co0[1], co1[1], 2, 2, 2, out);
         for (int k = 0; k < 4; ++k) pred_v[(by / 2 + k / 2) * 8 + bx / 2 + k % 2] = out[k];
+    }
+}
+
+// Implicit weights of a field macroblock from the POCs of the fields
+// (clause 8.4.2.3.1)
+void Decoder::implicit_weights(int addr, int ref0, int ref1, int &w0, int &w1) const {
+    int par0, par1;
+    const PicPtr &p0 = field_ref(0, ref0, addr, par0);
+    const PicPtr &p1 = field_ref(1, ref1, addr, par1);
+    w0 = w1 = 32;
+    if (!p0 || !p1 || p0->long_ref || p1->long_ref) return;
+    int poc_cur = (addr & 1) ? cur_poc_bottom_ : cur_poc_top_;
+    int poc0 = field_poc(*p0, par0), poc1 = field_poc(*p1, par1);
+    int tb = clip3(-128, 127, poc_cur - poc0);
+    int td = clip3(-128, 127, poc1 - poc0);
+    if (td == 0) return;
+    int tx  = (16384 + std::abs(td / 2)) / td;
+    int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);
+    if ((dsf >> 2) >= -64 && (dsf >> 2) <= 128) {
+        w0 = 64 - (dsf >> 2);
+        w1 = dsf >> 2;
     }
 }
 

@@ -152,7 +152,9 @@ void Decoder::compute_poc(const SliceHeader &sh) {
             msb = prev_poc_msb_;
         int top    = msb + sh.poc_lsb;
         int bottom = top + sh.delta_poc_bottom;
-        cur_poc_   = std::min(top, bottom);
+        cur_poc_top_    = top;
+        cur_poc_bottom_ = bottom;
+        cur_poc_        = std::min(top, bottom);
         if (sh.nal_ref_idc) {
             prev_poc_msb_ = msb;
             prev_poc_lsb_ = sh.poc_lsb;
@@ -183,7 +185,9 @@ void Decoder::compute_poc(const SliceHeader &sh) {
         if (sh.nal_ref_idc == 0) expected += sps.offset_for_non_ref_pic;
         int top    = expected + sh.delta_poc[0];
         int bottom = top + sps.offset_top_to_bottom + sh.delta_poc[1];
-        cur_poc_   = std::min(top, bottom);
+        cur_poc_top_    = top;
+        cur_poc_bottom_ = bottom;
+        cur_poc_        = std::min(top, bottom);
     } else {
         int temp;
         if (sh.is_idr())
@@ -192,7 +196,7 @@ void Decoder::compute_poc(const SliceHeader &sh) {
             temp = 2 * (offset + sh.frame_num) - 1;
         else
             temp = 2 * (offset + sh.frame_num);
-        cur_poc_ = temp;
+        cur_poc_ = cur_poc_top_ = cur_poc_bottom_ = temp;
     }
     prev_frame_num_offset_ = offset;
     prev_frame_num_        = sh.frame_num;

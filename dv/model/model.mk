@@ -19,3 +19,5 @@ model: $(MODEL_BUILD)/ids_model
 
 model-check:
 	bash $(MODEL_DIR)/check_model.sh
+
+TEST_TARGETS += model-check

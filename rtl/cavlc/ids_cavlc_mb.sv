@@ -114,6 +114,7 @@ module ids_cavlc_mb
   logic        [          4:0] num_ref_l1_q;
   logic        [  MB_ADDR_W:0] pic_size_q;
   logic        [  MB_ADDR_W:0] curr_q;
+  logic        [  MB_ADDR_W:0] pic_next_q;
   logic        [         16:0] skip_left_q;
   logic                        field_q;  // field flag of the current macroblock
   logic                        pair_field_q;  // flag of the current MBAFF pair
@@ -653,8 +654,6 @@ module ids_cavlc_mb
   // ==========================================================================
   // First macroblock address not decoded in the picture
   // ==========================================================================
-  logic [MB_ADDR_W:0] pic_next_q;
-
   always_ff @(posedge clk) begin
     if (!rst_n) pic_next_q <= '0;
     else if (pic_start) pic_next_q <= '0;

@@ -47,7 +47,7 @@ if {$latch_count > 0} {
 }
 
 # Loops, undriven and multiply driven nets
-yosys check -assert -noinit
+yosys check -assert
 yosys scc -select
 set loop_count [llength [yosys select -list %]]
 if {$loop_count > 0} {

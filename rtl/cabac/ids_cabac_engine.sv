@@ -25,8 +25,10 @@ module ids_cabac_engine
     output logic       req_ready,
     input  logic [1:0] req_kind1,
     input  logic [6:0] req_state1,
-    input  logic       req_two,
-    input  logic [1:0] req_kind2,
+    input  logic       req_two_if0,
+    input  logic       req_two_if1,
+    input  logic [1:0] req_kind2_if0,
+    input  logic [1:0] req_kind2_if1,
     input  logic [6:0] req_state2_if0,
     input  logic [6:0] req_state2_if1,
     input  logic       req_same2_if0,
@@ -63,6 +65,14 @@ module ids_cabac_engine
     logic [3:0] shift;
     logic [6:0] state;
   } step_t;
+
+  // Engine state after one known value of bin 1
+  typedef struct packed {
+    logic [8:0] range;
+    logic [8:0] offset;
+    logic [3:0] shift;
+    logic [6:0] state;
+  } outcome_t;
 
   // ==========================================================================
   // One-bin step helpers
@@ -170,25 +180,28 @@ module ids_cabac_engine
   // ==========================================================================
   // Engine registers
   // ==========================================================================
-  logic  [       8:0] range_r;
-  logic  [       8:0] offset_r;
-  logic               ready_r;
+  logic     [       8:0] range_r;
+  logic     [       8:0] offset_r;
+  logic                  ready_r;
 
-  logic  [PEEK_W-1:0] peek1;
-  logic  [PEEK_W-1:0] peek2_if0;
-  logic  [PEEK_W-1:0] peek2_if1;
-  logic               bin1;
-  step_t              step1;
-  step_t              step1_as0;
-  step_t              step1_as1;
-  step_t              step2_if0;
-  step_t              step2_if1;
-  step_t              step2;
-  logic  [       6:0] state2_if0;
-  logic  [       6:0] state2_if1;
-  logic               fire;
-  logic               use_two;
-  logic  [       5:0] consumed;
+  logic     [PEEK_W-1:0] peek1;
+  logic     [PEEK_W-1:0] peek2_if0;
+  logic     [PEEK_W-1:0] peek2_if1;
+  logic                  bin1;
+  outcome_t              step1_as0;
+  outcome_t              step1_as1;
+  step_t                 step2_if0;
+  step_t                 step2_if1;
+  logic                  bin2;
+  logic     [       6:0] state1;
+  logic     [       6:0] state2;
+  logic     [       6:0] state2_if0;
+  logic     [       6:0] state2_if1;
+  logic                  fire;
+  logic                  two_if0;
+  logic                  two_if1;
+  logic                  use_two;
+  logic     [       5:0] consumed;
 
   assign peek1 = bits_window[63-:PEEK_W];
 
@@ -202,12 +215,11 @@ module ids_cabac_engine
     branch_t    b1;
     logic [8:0] r_term;
     logic [9:0] doubled;
-    b1            = branches(range_r, req_state1);
-    r_term        = range_r - 9'd2;
-    doubled       = {offset_r, peek1[PEEK_W-1]};
-    step1_as0     = '0;
-    step1_as1     = '0;
-    step1_as1.bin = 1'b1;
+    b1        = branches(range_r, req_state1);
+    r_term    = range_r - 9'd2;
+    doubled   = {offset_r, peek1[PEEK_W-1]};
+    step1_as0 = '0;
+    step1_as1 = '0;
     unique case (req_kind1)
       KIND_BYPASS: begin
         bin1             = (doubled >= {1'b0, range_r});
@@ -259,23 +271,35 @@ module ids_cabac_engine
     endcase
   end
 
-  assign step1 = bin1 ? step1_as1 : step1_as0;
+  assign state1 = bin1 ? step1_as1.state : step1_as0.state;
 
   // ==========================================================================
   // Bin 2 for both values of bin 1
   // ==========================================================================
-  // A repeated context takes the state that bin 1 leaves behind.
+  // Each value of bin 1 names its own second bin (kind, context, or none), so a
+  // unary prefix can pair with the bypass sign that follows its last bin. A
+  // repeated context takes the state that bin 1 leaves behind.
   assign state2_if0 = req_same2_if0 ? step1_as0.state : req_state2_if0;
   assign state2_if1 = req_same2_if1 ? step1_as1.state : req_state2_if1;
   assign peek2_if0 = bits_window[6'd63-6'(step1_as0.shift)-:PEEK_W];
   assign peek2_if1 = bits_window[6'd63-6'(step1_as1.shift)-:PEEK_W];
-  assign step2_if0 = decide(req_kind2, step1_as0.range, step1_as0.offset, state2_if0, peek2_if0);
-  assign step2_if1 = decide(req_kind2, step1_as1.range, step1_as1.offset, state2_if1, peek2_if1);
+  assign step2_if0 = decide(
+      req_kind2_if0, step1_as0.range, step1_as0.offset, state2_if0, peek2_if0
+  );
+  assign step2_if1 = decide(
+      req_kind2_if1, step1_as1.range, step1_as1.offset, state2_if1, peek2_if1
+  );
 
-  assign step2 = bin1 ? step2_if1 : step2_if0;
-  assign use_two = TWO_BINS && req_two && (req_kind1 != KIND_TERMINATE);
+  // Bin 1 only selects between results formed for both of its values
+  assign two_if0 = TWO_BINS && req_two_if0 && (req_kind1 != KIND_TERMINATE);
+  assign two_if1 = TWO_BINS && req_two_if1 && (req_kind1 != KIND_TERMINATE);
+  assign bin2 = bin1 ? step2_if1.bin : step2_if0.bin;
+  assign state2 = bin1 ? step2_if1.state : step2_if0.state;
+  assign use_two = bin1 ? two_if1 : two_if0;
   assign fire = req_valid && ready_r && bits_valid;
-  assign consumed = use_two ? 6'(step1.shift) + 6'(step2.shift) : 6'(step1.shift);
+  assign consumed = bin1 ?
+      (two_if1 ? 6'(step1_as1.shift) + 6'(step2_if1.shift) : 6'(step1_as1.shift)) :
+      (two_if0 ? 6'(step1_as0.shift) + 6'(step2_if0.shift) : 6'(step1_as0.shift));
 
   assign req_ready = ready_r && bits_valid;
 
@@ -309,12 +333,12 @@ module ids_cabac_engine
         end
       end else if (fire) begin
         rsp_valid <= 1'b1;
-        if (use_two) begin
-          range_r  <= step2.range;
-          offset_r <= step2.offset;
+        if (bin1) begin
+          range_r  <= two_if1 ? step2_if1.range : step1_as1.range;
+          offset_r <= two_if1 ? step2_if1.offset : step1_as1.offset;
         end else begin
-          range_r  <= step1.range;
-          offset_r <= step1.offset;
+          range_r  <= two_if0 ? step2_if0.range : step1_as0.range;
+          offset_r <= two_if0 ? step2_if0.offset : step1_as0.offset;
         end
       end
     end
@@ -322,12 +346,13 @@ module ids_cabac_engine
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      rsp_bin1   <= step1.bin;
-      rsp_bin2   <= step2.bin;
-      rsp_two    <= use_two;
-      rsp_terminated <= (req_kind1 == KIND_TERMINATE) && bin1;
-      rsp_state1 <= step1.state;
-      rsp_state2 <= step2.state;
+      rsp_bin1 <= bin1;
+      rsp_bin2 <= bin2;
+      rsp_two <= use_two;
+      rsp_terminated <= ((req_kind1 == KIND_TERMINATE) && bin1) ||
+          (use_two && ((bin1 ? req_kind2_if1 : req_kind2_if0) == KIND_TERMINATE) && bin2);
+      rsp_state1 <= state1;
+      rsp_state2 <= state2;
     end
   end
 

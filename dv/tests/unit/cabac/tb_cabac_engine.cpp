@@ -77,8 +77,9 @@ int main(int argc, char **argv) {
     long errors = 0, bins = 0, cycles = 0, reinits = 0;
     for (int step = 0; step < steps && errors < 10; ++step) {
         int kind1 = (rng() % 20 == 0) ? KIND_TERMINATE : (rng() % 4 == 0) ? KIND_BYPASS : KIND_DECISION;
-        int kind2 = (rng() % 4 == 0) ? KIND_BYPASS : KIND_DECISION;
-        bool two = (rng() % 4) != 0;
+        int kind2_if0 = (rng() % 4 == 0) ? KIND_BYPASS : (rng() % 16 == 0) ? KIND_TERMINATE : KIND_DECISION;
+        int kind2_if1 = (rng() % 4 == 0) ? KIND_BYPASS : (rng() % 16 == 0) ? KIND_TERMINATE : KIND_DECISION;
+        bool two_if0 = (rng() % 4) != 0, two_if1 = (rng() % 4) != 0;
         bool same0 = (rng() % 5) == 0, same1 = (rng() % 5) == 0;
         ids::CabacContext c0{uint8_t(rng() % 63), uint8_t(rng() & 1)};
         ids::CabacContext c1{uint8_t(rng() % 63), uint8_t(rng() & 1)};
@@ -87,8 +88,10 @@ int main(int argc, char **argv) {
         dut->req_valid      = 1;
         dut->req_kind1      = kind1;
         dut->req_state1     = (c0.mps << 6) | c0.state;
-        dut->req_two        = two;
-        dut->req_kind2      = kind2;
+        dut->req_two_if0    = two_if0;
+        dut->req_two_if1    = two_if1;
+        dut->req_kind2_if0  = kind2_if0;
+        dut->req_kind2_if1  = kind2_if1;
         dut->req_state2_if0 = (c1.mps << 6) | c1.state;
         dut->req_state2_if1 = (c2.mps << 6) | c2.state;
         dut->req_same2_if0  = same0;
@@ -101,7 +104,8 @@ int main(int argc, char **argv) {
         int b1 = decode(model, kind1, 0);
         ids::CabacContext after1 = model.ctx[0];
         int b2 = -1, ctx2 = 0;
-        bool ref_two = two && kind1 != KIND_TERMINATE;
+        int kind2 = b1 ? kind2_if1 : kind2_if0;
+        bool ref_two = (b1 ? two_if1 : two_if0) && kind1 != KIND_TERMINATE;
         if (ref_two) {
             ctx2 = b1 ? (same1 ? 0 : 2) : (same0 ? 0 : 1);
             b2 = decode(model, kind2, ctx2);
@@ -116,24 +120,28 @@ int main(int argc, char **argv) {
             continue;
         }
         bins += ref_two ? 2 : 1;
+        if (!ref_two && dut->rsp_two) {
+            printf("FAIL step %d: second bin reported\n", step);
+            ++errors;
+        }
         bool bad = dut->rsp_bin1 != b1 || dut->range_q != model.range() || dut->offset_q != model.offset() ||
                    pos != reader.pos();
         if (kind1 == KIND_DECISION)
             bad |= dut->rsp_state1 != uint32_t((after1.mps << 6) | after1.state);
         if (ref_two) {
-            bad |= dut->rsp_bin2 != uint32_t(b2);
+            bad |= dut->rsp_bin2 != uint32_t(b2) || !dut->rsp_two;
             if (kind2 == KIND_DECISION)
                 bad |= dut->rsp_state2 != uint32_t((model.ctx[ctx2].mps << 6) | model.ctx[ctx2].state);
         }
         if (bad) {
             printf("FAIL step %d kind %d/%d two %d: bins %d,%d expected %d,%d range %u/%u offset %u/%u pos %zu/%zu\n",
-                   step, kind1, kind2, two, dut->rsp_bin1, dut->rsp_bin2, b1, b2, dut->range_q, model.range(),
+                   step, kind1, kind2, int(ref_two), dut->rsp_bin1, dut->rsp_bin2, b1, b2, dut->range_q, model.range(),
                    dut->offset_q, model.offset(), pos, reader.pos());
             ++errors;
         }
 
         // A terminate bin of 1 ends the arithmetic code, so restart both
-        if (kind1 == KIND_TERMINATE && b1 == 1) {
+        if ((kind1 == KIND_TERMINATE && b1 == 1) || (ref_two && kind2 == KIND_TERMINATE && b2 == 1)) {
             model.init_engine(&reader);
             dut->init = 1;
             tick();

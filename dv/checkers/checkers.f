@@ -11,3 +11,12 @@ dv/checkers/ids_ref_chk.sv
 dv/checkers/ids_mci_chk.sv
 dv/checkers/ids_ipr_chk.sv
 dv/checkers/ids_dbf_chk.sv
+dv/checkers/ids_cabac_chk.sv
+dv/checkers/ids_cabac_bind.sv
+dv/checkers/ids_cavlc_chk.sv
+dv/checkers/ids_itq_chk.sv
+dv/checkers/ids_itq_scale_chk.sv
+dv/checkers/ids_itq_idct4_chk.sv
+dv/checkers/ids_itq_idct8_chk.sv
+dv/checkers/ids_mbp_chk.sv
+dv/checkers/ids_mbp_bind.sv

@@ -18,7 +18,7 @@
 using namespace tb;
 
 static const int      NUM_SLOTS  = 17;
-static const int      PARAMS_W   = 233;
+static const int      PARAMS_W   = 273;
 static const int      DESC_W     = 341;
 static const int      SLOT_BITS  = 204;
 static const int      HDR_W      = 164;
@@ -348,6 +348,7 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
     pp.put(1, uint64_t(p.redundant_pic_cnt_present));
     pp.put(1, uint64_t(p.transform_8x8_mode));
     pp.put(40, p.poc_cycle_table);
+    pp.put(40, 0);  // spill_base, not read by ids_bsr
     load(t->params_bits, pp);
 
     uint64_t stream_addr = 0x12340000ull + uint64_t(rnd(64)) * 0x1000 + 0x1000 - rnd(96);

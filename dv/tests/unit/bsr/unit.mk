@@ -6,7 +6,7 @@ BSR_DIR     := $(BUILD)/unit/bsr
 BSR_STREAMS := $(BSR_DIR)/streams
 BSR_BIN     := $(BSR_DIR)/obj/Vids_bsr_tb
 BSR_FFMPEG  := ffmpeg -y -v error -f lavfi
-BSR_X264    := -c:v libx264 -threads 1 -preset medium -f h264
+BSR_X264    := -pix_fmt yuv420p -c:v libx264 -threads 1 -preset medium -f h264
 BSR_SRCS    := $(shell sed -n 's/^-f //p;/^-f/!p' dv/tests/unit/bsr/bsr_tb.f) \
                $(wildcard rtl/bsr/*.sv) dv/tests/unit/bsr/tb_bsr.cpp dv/tests/unit/bsr/tb_h264.h
 

@@ -59,8 +59,12 @@ TEST_TARGETS :=
 # Targets run side by side, each with part of the cores
 TEST_PARALLEL ?= 3
 
+# The itq test reads levels that the CAVLC testbench decodes, so the two
+# share a build and run in one make call.
+TEST_GROUPS = $(filter-out test-cavlc test-itq,$(TEST_TARGETS)) test-cavlc+test-itq
+
 test:
-	@bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_TARGETS)
+	@bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_GROUPS)
 
 clean:
 	rm -rf $(BUILD)

@@ -3,6 +3,7 @@
 # run_targets.sh : runs make test targets, verdict per target and in total
 # ============================================================================
 # Usage: run_targets.sh BUILD PARALLEL JOBS target...
+# Targets joined by + share a build and run in one make call, in order.
 # A target named in dv/tests/known_issues.txt that fails is reported as
 # XFAIL and does not fail the run. One that passes is reported as XPASS.
 set -u -o pipefail
@@ -18,7 +19,7 @@ mkdir -p "$logs"
 run_one() {
   local target="$1" start rc
   start=$(date +%s)
-  make --no-print-directory BUILD="$build" JOBS="$jobs" "$target" > "$logs/$target.log" 2>&1
+  make --no-print-directory BUILD="$build" JOBS="$jobs" ${target//+/ } > "$logs/$target.log" 2>&1
   rc=$?
   echo "$target $rc $(( $(date +%s) - start ))" > "$logs/$target.rc"
 }

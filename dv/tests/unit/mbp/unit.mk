@@ -17,7 +17,7 @@ MBP_CPP   := $(MBP_DIR)/tb_mbp.cpp $(MBP_DIR)/mbp_model.cpp
 $(MBP_BUILD)/%/Vids_mbp_tb: $(MBP_SRC) $(MBP_CPP) $(MBP_DIR)/mbp_model.h
 	@mkdir -p $(MBP_BUILD)/$*
 	$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module ids_mbp_tb -GSMALL=$$([ $* = small ] && echo 1 || echo 0) \
+	  --top-module ids_mbp_tb -GSMALL=$$([ $* = large ] && echo 0 || echo 1) \
 	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/$(MBP_DIR)" --build-jobs $(JOBS) \
 	  -Mdir $(MBP_BUILD)/$* $(MBP_SRC) $(addprefix $(CURDIR)/,$(MBP_CPP)) >$(MBP_BUILD)/$*.log 2>&1 \
 	  || (tail -30 $(MBP_BUILD)/$*.log; exit 1)
@@ -27,18 +27,18 @@ test-mbp: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/small/Vids_mbp_tb
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=2 +pictures=60 +max_width=6 +reset=15
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=4 +pictures=48 +max_width=20 +mbaff=100
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=3 +pictures=48 +max_width=16 +mbaff=30 +reset=10
-
-TEST_TARGETS += test-mbp
-
-# Reference model traces of x264 streams. The small build keeps 16 columns
-# of neighbour line store, so its wider streams run as a test of their own.
-.PHONY: test-mbp-trace test-mbp-trace-small-wide
-
-test-mbp-trace: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/small/Vids_mbp_tb
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/trace_large all
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_BUILD)/trace_small narrow
 
-test-mbp-trace-small-wide: $(MBP_BUILD)/small/Vids_mbp_tb
-	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_BUILD)/trace_small_wide wide
+TEST_TARGETS += test-mbp
 
-TEST_TARGETS += test-mbp-trace test-mbp-trace-small-wide
+# test-mbp runs the reference model traces of x264 streams too. The small
+# build keeps 16 columns of neighbour line store, so its wider streams run as
+# a test of their own, on a build of their own because targets run in
+# parallel.
+.PHONY: test-mbp-trace-small-wide
+
+test-mbp-trace-small-wide: $(MBP_BUILD)/small-wide/Vids_mbp_tb
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small-wide/Vids_mbp_tb $(MBP_BUILD)/trace_small_wide wide
+
+TEST_TARGETS += test-mbp-trace-small-wide

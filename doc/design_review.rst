@@ -34,9 +34,9 @@ The first review's findings are listed below.
      - The range, offset and context loop closes in one cycle, bin 2 is
        computed for both outcomes of bin 1 with rLPS per range quadrant, and
        only prefetch and output are pipelined.
-     - ``make synth`` on the CABAC engine, bins-per-cycle figure on QP 22
-       I slices
-     - not built
+     - ``make synth-unit`` on ``ids_cabac_engine``, bins per cycle on
+       QP 22 I slices in ``test-cabac``
+     - run, both met
    * - 2
      - The co-located record holds a slot number, so spatial direct cannot
        tell refIdxCol 0 when a list holds one frame twice, and a stored
@@ -44,16 +44,17 @@ The first review's findings are listed below.
      - high
      - Store refIdxCol per block and take long-term status from the current
        DPB table by slot.
-     - B stream with spatial direct and duplicated references (weightp),
-       project stream with MMCO 3 before a temporal-direct B picture
-     - not built
+     - ``test-mbp`` (refIdxCol and slot per block), ``streams-check`` case
+       ``mmco3_temporal``, top-level ``sg-mmco3-temporal``
+     - run in the unit test and the model check; the top-level case is in
+       the full set outside CI
    * - 3
      - A freed reference buffer is rewritten while its old lines sit in the
        reference cache, and the next picture hits them.
      - high
      - Clear every valid bit at each picture start.
-     - ``test-top`` long small-picture IPPP stream with rotating buffers
-     - see verification
+     - ``test-top`` case ``rotate-long``
+     - run, passes
    * - 4
      - An error inside a macroblock after its motion went downstream shifts
        every later prediction, and a concealed bottom field macroblock
@@ -61,9 +62,9 @@ The first review's findings are listed below.
      - high
      - Commit a macroblock only when it decodes without error, and a
        concealed macroblock keeps its pair's field flag.
-     - truncation and corruption streams cut in residual data and in a later
-       partition's mvd, checked against the reference model's concealment
-     - see verification
+     - ``test-cavlc`` damaged slices, ``streams-check`` cases
+       ``trunc_residual`` and ``trunc_mvd``, top-level ``sg-trunc-*``
+     - run; the MBAFF bottom-macroblock case is not built
    * - 5
      - mb_qp_delta to QP 51 and a level of 10 overflow the 16-bit transform
        range with legal syntax.
@@ -71,9 +72,9 @@ The first review's findings are listed below.
      - Saturate at the standard's range, flag a range error, assert only
        that no value leaves its range unflagged, and saturate the same way in
        the model.
-     - ``ids_itq`` unit test with oversized levels, range flag clear on
-       every x264 stream
-     - see verification
+     - ``test-itq`` range phase against the model, ``streams-check`` cases
+       ``qp51_overflow`` and ``qp51_limit``
+     - run, passes
    * - 6
      - A DPB table read that returns DECERR gives zero addresses and the
        picture is written from address 0. Out-of-limit fields break the same
@@ -81,26 +82,26 @@ The first review's findings are listed below.
      - high
      - ``ids_cmd`` validates everything fetched before the first write and
        rejects the picture with no pixel or motion write.
-     - harness rejection tests with error responses and each out-of-limit
-       field
-     - see verification
+     - ``test-top`` cases ``reject`` and ``reject-small``,
+       ``test-unit-cmd``
+     - run, passes
    * - 7
      - A reset in the middle of a W burst, a fill returning after reset on a
        reused ID, and a stale B response all corrupt the next picture.
      - high
      - The hardware reset is the AXI interface reset. The soft reset
        quiesces the port before resetting the decoding state.
-     - harness resets in the middle of pictures with an APB access in the
-       first cycle after each, ``ids_axi`` unit quiesce test
-     - see verification
+     - ``test-top`` cases ``reset-hard`` and ``reset-soft``,
+       ``test-unit-axi`` quiesce under traffic
+     - run, passes
    * - 8
      - Direct and skipped B macroblocks arrive as four bi-predicted 8x8
        partitions and overrun the reference and interpolation budgets.
      - high
      - Merge partitions with equal motion before ``ids_ref``, and take two
        rows of a narrow window per cycle.
-     - cycles per macroblock on IBBP spatial-direct streams
-     - not built
+     - ``perf-large-qp22``, ``-qp26`` and ``-qp30`` (``make test-top-later``)
+     - outside CI
    * - 9
      - Eight outstanding reads at 200 cycles carry about 1,500 bytes per
        600-cycle macroblock, short of a bi-predicted macroblock's needs.
@@ -108,17 +109,17 @@ The first review's findings are listed below.
      - Long bursts for sequential traffic, a reserved read slot only while
        its class has a request, and a cache set index that keeps the column
        band resident. The size and the targets stand.
-     - bytes per inter macroblock and cycles per macroblock on the small
-       build
-     - see verification
+     - ``test-ref-small`` throughput case, ``perf-small-qp*``
+     - run, missed (632 cycles and 1,490 bytes per bi-predicted macroblock
+       in the unit test); top-level figures wait for the row spill engine
    * - 10
      - Sets indexed by address bits with a 2048-byte pitch send every row
        of a column band to one set.
      - high
      - Set index from the picture row and column band with row bits folded
        in.
-     - power-of-two pitch runs on both builds
-     - see verification
+     - ``test-top`` cases ``pow2-large`` and ``pow2-small``
+     - run, passes
    * - 11
      - The descriptor ring holds one usable entry because the next
        descriptor needs the marking of the current picture, and set-up of
@@ -127,31 +128,31 @@ The first review's findings are listed below.
      - The host reads each first slice header as far as
        dec_ref_pic_marking, and the throughput set uses pictures of at least
        900 macroblocks.
-     - harness runs with four descriptors queued, status record fields
-       cross-checked against the harness's own parse
-     - see verification
+     - ``test-top`` case ``queue4``, status record checked for every
+       picture
+     - run, passes
    * - 12
      - A frame macroblock over a field co-located pair reads 4x4 rows 1 and
        2, which a corner-only record lacks.
      - high
      - Under direct_8x8_inference the record keeps the outer-column block of
        every 4x4 row.
-     - MBAFF B stream with mixed frame and field co-located pairs
-     - not built
+     - MBAFF B streams of ``model-check``
+     - model only; MBAFF B direct is not built in ``ids_mbp``
    * - 13
      - Two field references of one frame compare equal by slot, giving bS 0
        where the standard gives 1.
      - high
      - The reference identity for deblocking is slot and parity.
-     - MBAFF P stream with two or more field references
-     - not built
+     - ``test-dbf`` (slot and parity compared), top-level ``mbaff``
+     - unit test runs; MBAFF deblocking is not built
    * - 14
      - Eight read slots run at about 89% occupancy on the small build.
      - high
      - Little's-law budget, long bursts for spill and co-located records,
        one 128-byte fill when both lines of a row miss.
-     - read-slot occupancy reported with the cycle figures
-     - not built
+     - read occupancy printed by every ``test-top`` case
+     - run, reported
 
 3. Cases of the second review
 =============================
@@ -176,23 +177,26 @@ The second review's cases are listed below.
      - ``ids_bsr`` fills each empty active entry with the concealment
        reference and flags it. A P or B slice without any reference is
        closed as an error and concealed.
-     - ``ids_bsr`` unit test with a synthetic DPB table
-     - see verification
+     - ``test-bsr`` random DPB tables, ``streams-check`` cases
+       ``missing_ref`` and ``no_reference``
+     - run, passes
    * - S2
      - Two-row reads of a field reference hit rows y and y+2, which share
        banks when banks are selected by row parity.
      - high
      - Banks selected by the two low bits of the picture row.
-     - ``ids_ref`` unit test with field-reference windows
-     - see verification
+     - ``test-ref-large`` and ``test-ref-small`` MBAFF field windows
+     - run, passes
    * - S3
      - Co-located records prefetched for one slice's RefPicList1[0] are
        used by the next slice, whose list names another picture.
      - high
      - Buffered records carry their source slot and are refetched when it
        differs.
-     - project-written B stream with per-slice list modification
-     - not built
+     - ``test-mbp`` co-located refetch, ``streams-check`` case
+       ``listmod_temporal``, top-level ``sg-listmod-temporal``
+     - run in the unit test and the model check; the top-level case is in
+       the full set outside CI
    * - S4
      - cabac_zero_words after the stop bit make end_of_slice disagree with
        the end of the NAL unit, so a good slice is flagged and its last
@@ -200,8 +204,10 @@ The second review's cases are listed below.
      - medium
      - The stop bit is located ignoring trailing zero bytes and
        cabac_zero_words, and end_of_slice is compared with it.
-     - ``ids_bsr`` unit test with cabac_zero_words appended
-     - see verification
+     - ``test-bsr`` directed case, ``streams-check`` case
+       ``cabac_zero_words``, top-level ``sg-cabac-zero-words``
+     - run in the unit test and the model check; the top-level case is in
+       the full set outside CI
    * - S5
      - A frame macroblock beside a field neighbour with ref_idx 1 needs
        "ref_idx greater than 1" for its CABAC context, which a single stored
@@ -209,5 +215,6 @@ The second review's cases are listed below.
      - high
      - The neighbour context keeps both comparisons and resolves the
        condition for the current macroblock.
-     - MBAFF CABAC P stream
-     - not built
+     - ``test-mbp`` MBAFF neighbour context against its model
+     - unit test runs; MBAFF top-level decoding waits for ``ids_ipr`` and
+       ``ids_dbf``

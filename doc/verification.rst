@@ -617,24 +617,67 @@ the runner checks against is ``dv/tests/cover_points.txt``.
 8. Known issues
 ===============
 
-A test that fails stays in the list. A failing test that is accepted as a
-known issue is listed in ``dv/tests/known_issues.txt``, one test per line, its
-name first and the reason after it. The runner reports a listed test
-that fails as XFAIL and does not fail ``make test`` for it. A listed test that
-passes is reported as XPASS, so that its entry can be removed. A failing test
-that is not listed fails the target.
+A test that fails stays in the suite. A failing test that is accepted as a
+known issue is listed in ``dv/tests/known_issues.txt``, one test or make target
+per line, its name first and the reason after it. The runners report a listed
+test that fails as XFAIL and do not fail ``make test`` for it. A listed test
+that passes is reported as XPASS, so that its entry can be removed. A failing
+test that is not listed fails the target.
 
-The known issues are listed below with their reason and the requirement each
-one leaves open.
+The known issues, missed targets and features not yet built are listed below.
+Each line gives the reason.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 50 25
+   :widths: 30 70
 
-   * - Test
+   * - Item
      - Reason
-     - Requirement
-   * - ``test-mbp-trace-small-wide``
-     - the small build's line stores hold 16 macroblock columns until the
-       row spill engine exists
-     - R4
+   * - Row spill engine (small build)
+     - Not built. The small build's line stores in ``ids_mbp``, ``ids_ipr``
+       and ``ids_dbf`` hold 16 macroblock columns, so the small build decodes
+       pictures up to 256 pixels wide. ``test-mbp-trace-small-wide`` (XFAIL),
+       ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
+       ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
+       cycle and byte targets are not measured at the top level.
+   * - MBAFF in ``ids_ipr`` and ``ids_dbf``
+     - Not built. Pair-aware intra neighbours and mixed frame and field edge
+       filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
+       ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
+       slices but flags direct macroblocks of MBAFF B slices as unsupported.
+   * - Small build reference bandwidth
+     - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
+       632 cycles and 1,490 bytes per macroblock in the small build, against
+       600 and 1,000. Replacement is round robin, with no policy that keeps
+       the current column band resident.
+   * - CAVLC throughput
+     - 1.65 to 2.5 cycles per coefficient on x264 streams
+       (``test-cavlc``), against an aim of about one.
+   * - Timing closure
+     - Only the CABAC arithmetic engine has been synthesized, placed and
+       routed on ASAP7 (``make synth-unit``). No other unit has been timed.
+       Designers expect long paths in the CAVLC level decode, the ITQ shift
+       and saturate stage, the ``ids_ref`` tag compare and allocation, the
+       ``ids_axi`` read arbitration and the ``ids_mbp`` token FIFO fan-out.
+   * - Mutants
+     - The table and runner exist (``make -f Makefile -f
+       dv/mutants/mutants.mk mutants``), but the mutation run is not part of
+       CI yet. On its first run 22 of the 26 enabled mutants were killed. M06
+       and M28 ran into the wall-clock time-out because the ``ids_itq`` test
+       has no cycle watchdog on some waits, M18 survived because the
+       ``ids_mbp`` test sends no record past the picture's last macroblock,
+       and M15 was shown equivalent by an eqy proof that is not committed.
+   * - Co-located bursts
+     - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
+       long bursts covering several macroblocks that the read budget assumes.
+   * - CABAC end of slice
+     - The reference model accepts an end_of_slice_flag that lands up to 16
+       bits before the stop bit, because x264 pads the arithmetic code word.
+   * - Far motion vectors
+     - libx264 keeps motion vectors within about 24 pixels of the picture,
+       so vectors far outside the picture are covered by the ``ids_ref``
+       unit test only.
+   * - Constrained intra in MBAFF
+     - One x264 MBAFF stream with constrained intra prediction uses a
+       left-dependent mode beside a mixed intra and inter field pair. ffmpeg
+       flags it and conceals, so the stream is left out of the model check.

@@ -32,7 +32,7 @@ passed=0 failed=0 xfail=0 xpass=0
 for target in "$@"; do
   read -r _ rc secs < "$logs/$target.rc" || { rc=1; secs=0; }
   listed=0
-  grep -q "^$target\b" "$known" && listed=1
+  awk -v t="$target" '$1 == t { found = 1 } END { exit !found }' "$known" && listed=1
   if [ "$rc" = 0 ] && [ $listed = 0 ]; then
     verdict=PASS; passed=$((passed + 1))
   elif [ "$rc" = 0 ]; then

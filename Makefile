@@ -59,9 +59,12 @@ TEST_TARGETS :=
 # Targets run side by side, each with part of the cores
 TEST_PARALLEL ?= 3
 
-# The itq test reads levels that the CAVLC testbench decodes, so the two
-# share a build and run in one make call.
-TEST_GROUPS = $(filter-out test-cavlc test-itq,$(TEST_TARGETS)) test-cavlc+test-itq
+# The itq test reads levels that the CAVLC testbench decodes, and the two
+# CABAC builds share their streams and model, so each pair shares a build and
+# runs in one make call.
+TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small
+TEST_GROUPS = $(filter-out $(TEST_PAIRS),$(TEST_TARGETS)) test-cavlc+test-itq \
+              test-cabac+test-cabac-small
 
 test:
 	@bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_GROUPS)

@@ -209,6 +209,10 @@ selected alternately per slice. A unit releases a bank when it consumes the next
 slice's token or the end of the picture, and ``ids_bsr`` writes a bank again only
 after ``ids_mbp`` and ``ids_mci`` have both released it. A unit therefore never
 applies the next slice's parameters to the current slice's macroblocks.
+``ids_mci`` cannot see a slice that holds no inter macroblock, so ``ids_mbp``
+sends a marker record without prediction on both partition streams when it
+releases a bank, after every partition of that slice. The last marker of a
+picture carries ``pic_last``.
 
 4.3 Commit of a macroblock
 --------------------------
@@ -369,7 +373,9 @@ and ignored. In each error case the slice is closed and flagged, and ``ids_mbp``
 conceals its remaining macroblocks up to the next slice's first macroblock or the
 end of the picture. Macroblocks that no slice covered are concealed the same way.
 A slice whose first macroblock is not beyond the last decoded one is dropped and
-flagged.
+flagged. The entropy decoder does not parse such a slice, because residual
+slots committed for macroblocks that ``ids_mbp`` discards would never be read
+and would fill the residual buffer. ``ids_cavlc`` implements this rule.
 
 A concealed macroblock is decoded as an inter macroblock with zero motion, no
 residual and the slice QP, from the nearest reference (smallest POC distance,

@@ -33,25 +33,30 @@ module ids_dbf_chk
     input logic                           first_mb,
     input logic                           stream_wr,
     input logic      [          4:0]      stream_wr_blk,
+    input logic                           mbaff,
     input logic                           ds_valid,
     input logic      [          5:0]      ds_n,
     input logic      [          1:0]      ds_p_src,
-    input logic      [          4:0]      ds_p_idx,
-    input logic      [          4:0]      ds_q_idx,
+    input logic                           ds_p_mb,
+    input logic      [          3:0][6:0] ds_p_ptr,
+    input logic      [          3:0][6:0] ds_q_ptr,
     input logic                           rs_valid,
     input logic      [          5:0]      rs_n,
     input logic      [          1:0]      rs_p_src,
-    input logic      [          4:0]      rs_p_idx,
-    input logic      [          4:0]      rs_q_idx,
+    input logic                           rs_p_mb,
+    input logic      [          3:0][6:0] rs_p_ptr,
+    input logic      [          3:0][6:0] rs_q_ptr,
     input logic                           f1_valid,
     input logic      [          5:0]      f1_n,
     input logic      [          1:0]      f1_p_src,
-    input logic      [          4:0]      f1_p_idx,
-    input logic      [          4:0]      f1_q_idx
+    input logic                           f1_p_mb,
+    input logic      [          3:0][6:0] f1_p_ptr,
+    input logic      [          3:0][6:0] f1_q_ptr
 );
 
   localparam logic [BLK_W-1:0] LAST_BLK = BLK_W'(23);
   localparam logic [1:0] SRC_CUR = 2'd0;
+  localparam logic [1:0] SRC_LEFT = 2'd1;
 
   // ==========================================================================
   // Port protocols
@@ -124,7 +129,7 @@ module ids_dbf_chk
       start_mb |-> slot_addr[rd_slot] == rx_info.mb_addr);
 
   // ==========================================================================
-  // Raster order of the records
+  // Raster order of the records, by pairs in MBAFF
   // ==========================================================================
   logic [MB_X_W-1:0] prev_x;
   logic [MB_Y_W-1:0] prev_y;
@@ -142,60 +147,95 @@ module ids_dbf_chk
 
   a_raster_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_mb && !first_mb |->
+      start_mb && !first_mb && !mbaff |->
       ((MB_X_W + 1)'(prev_x) + 1'b1 < width_mbs) ?
         (rx_info.mb_x == prev_x + 1'b1 && rx_info.mb_y == prev_y) :
         (rx_info.mb_x == '0 && rx_info.mb_y == prev_y + 1'b1));
 
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_mb && !first_mb && mbaff |->
+      (!prev_y[0]) ? (rx_info.mb_x == prev_x && rx_info.mb_y == prev_y + 1'b1) :
+      ((MB_X_W + 1)'(prev_x) + 1'b1 < width_mbs) ?
+        (rx_info.mb_x == prev_x + 1'b1 && rx_info.mb_y == prev_y - 1'b1) :
+        (rx_info.mb_x == '0 && rx_info.mb_y == prev_y + 1'b1));
+
+  a_pair_bottom_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_mb && mbaff |-> rx_info.bottom == rx_info.mb_y[0]);
+
   // ==========================================================================
   // Edge pipeline
   // ==========================================================================
-  // An op reads its blocks in the read stage. No op still in flight may
-  // write either of them, and the stream must have delivered them.
-  function automatic logic same_blk(input logic [1:0] src_a, input logic [4:0] idx_a,
-                                    input logic [1:0] src_b, input logic [4:0] idx_b);
-    return (src_a == src_b) && (idx_a == idx_b);
+  // An op reads its row slices in the read stage. No other op still in
+  // flight may write one of them, and the stream must have delivered them.
+  function automatic logic hit(input logic [1:0] src_a, input logic mb_a, input logic [6:0] ptr_a,
+                               input logic [1:0] src_b, input logic mb_b, input logic [6:0] ptr_b);
+    return (src_a == src_b) && (src_a != SRC_LEFT || mb_a == mb_b) && (ptr_a == ptr_b);
   endfunction
 
-  function automatic logic overlap(input logic [1:0] rd_p_src, input logic [4:0] rd_p_idx,
-                                   input logic [4:0] rd_q_idx, input logic [1:0] wr_p_src,
-                                   input logic [4:0] wr_p_idx, input logic [4:0] wr_q_idx);
-    return same_blk(rd_p_src, rd_p_idx, wr_p_src, wr_p_idx) ||
-        same_blk(rd_p_src, rd_p_idx, SRC_CUR, wr_q_idx) ||
-        same_blk(SRC_CUR, rd_q_idx, wr_p_src, wr_p_idx) || (rd_q_idx == wr_q_idx);
+  function automatic logic overlap(input logic [1:0] rd_p_src, input logic rd_p_mb,
+                                   input logic [3:0][6:0] rd_p, input logic [3:0][6:0] rd_q,
+                                   input logic [1:0] wr_p_src, input logic wr_p_mb,
+                                   input logic [3:0][6:0] wr_p, input logic [3:0][6:0] wr_q);
+    logic o;
+    o = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        o |= hit(rd_p_src, rd_p_mb, rd_p[i], wr_p_src, wr_p_mb, wr_p[j]);
+        o |= hit(rd_p_src, rd_p_mb, rd_p[i], SRC_CUR, 1'b0, wr_q[j]);
+        o |= hit(SRC_CUR, 1'b0, rd_q[i], wr_p_src, wr_p_mb, wr_p[j]);
+        o |= (rd_q[i] == wr_q[j]);
+      end
+    end
+    return o;
   endfunction
 
   a_no_hazard_rs :
   assert property (@(posedge clk) disable iff (!rst_n)
       ds_valid && rs_valid && ds_n != rs_n |->
       !overlap(
-      ds_p_src, ds_p_idx, ds_q_idx, rs_p_src, rs_p_idx, rs_q_idx
+      ds_p_src, ds_p_mb, ds_p_ptr, ds_q_ptr, rs_p_src, rs_p_mb, rs_p_ptr, rs_q_ptr
   ));
 
   a_no_hazard_f1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       ds_valid && f1_valid && ds_n != f1_n |->
       !overlap(
-      ds_p_src, ds_p_idx, ds_q_idx, f1_p_src, f1_p_idx, f1_q_idx
+      ds_p_src, ds_p_mb, ds_p_ptr, ds_q_ptr, f1_p_src, f1_p_mb, f1_p_ptr, f1_q_ptr
   ));
+
+  logic stream_clash;
+
+  always_comb begin
+    stream_clash = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      stream_clash |= (f1_q_ptr[i][6:2] == stream_wr_blk);
+      stream_clash |= (f1_p_src == SRC_CUR) && (f1_p_ptr[i][6:2] == stream_wr_blk);
+    end
+  end
 
   a_stream_write_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stream_wr && f1_valid |-> stream_wr_blk != f1_q_idx
-      && !same_blk(
-      SRC_CUR, stream_wr_blk, f1_p_src, f1_p_idx
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) stream_wr && f1_valid |-> !stream_clash);
 
   logic [23:0] loaded;
+  logic        ds_unloaded;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_mb) loaded <= '0;
     else if (stream_wr) loaded[stream_wr_blk] <= 1'b1;
   end
 
+  always_comb begin
+    ds_unloaded = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      ds_unloaded |= !loaded[ds_q_ptr[i][6:2]];
+      ds_unloaded |= (ds_p_src == SRC_CUR) && !loaded[ds_p_ptr[i][6:2]];
+    end
+  end
+
   a_blocks_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ds_valid |-> loaded[ds_q_idx] && (ds_p_src != SRC_CUR || loaded[ds_p_idx]));
+  assert property (@(posedge clk) disable iff (!rst_n) ds_valid |-> !ds_unloaded);
 
   // ==========================================================================
   // Segments of a picture
@@ -243,19 +283,23 @@ bind ids_dbf ids_dbf_chk #(
     .first_mb     (first_mb),
     .stream_wr    (stream_wr),
     .stream_wr_blk(stream_wr_blk),
+    .mbaff        (mbaff),
     .ds_valid     (ds_valid),
     .ds_n         (ds_n),
     .ds_p_src     (ds_p_src),
-    .ds_p_idx     (ds_p_idx),
-    .ds_q_idx     (ds_q_idx),
+    .ds_p_mb      (ds_p_mb),
+    .ds_p_ptr     (ds_p_ptr),
+    .ds_q_ptr     (ds_q_ptr),
     .rs_valid     (rs_valid),
     .rs_n         (rs_n),
     .rs_p_src     (rs_p_src),
-    .rs_p_idx     (rs_p_idx),
-    .rs_q_idx     (rs_q_idx),
+    .rs_p_mb      (rs_p_mb),
+    .rs_p_ptr     (rs_p_ptr),
+    .rs_q_ptr     (rs_q_ptr),
     .f1_valid     (f1_valid),
     .f1_n         (f1_n),
     .f1_p_src     (f1_p_src),
-    .f1_p_idx     (f1_p_idx),
-    .f1_q_idx     (f1_q_idx)
+    .f1_p_mb      (f1_p_mb),
+    .f1_p_ptr     (f1_p_ptr),
+    .f1_q_ptr     (f1_q_ptr)
 );

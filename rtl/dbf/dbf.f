@@ -1,4 +1,6 @@
 rtl/dbf/ids_dbf_bs.sv
 rtl/dbf/ids_dbf_thresh.sv
 rtl/dbf/ids_dbf_line.sv
+rtl/dbf/ids_dbf_op.sv
+rtl/dbf/ids_dbf_emit.sv
 rtl/dbf/ids_dbf.sv

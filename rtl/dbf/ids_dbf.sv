@@ -2,13 +2,14 @@
 // ids_dbf.sv : deblocking filter with adjacent memory and write-back rows
 // ============================================================================
 
-// A macroblock is filtered in its own block buffer, with the previous
-// macroblock held in the left buffer and the bottom rows of the macroblock
-// above in the top buffer. Edge segments of four lines pass through one
-// pipeline in a fixed order: luma vertical, chroma vertical, luma horizontal,
-// chroma horizontal. Consecutive segments that share samples are at least
-// four cycles apart, which covers the three-cycle read-to-write latency, so
-// the pipeline needs no hazard check.
+// A macroblock is filtered in its own block buffer, with the left macroblock
+// (in MBAFF the left pair) in the left buffers and the rows above in the top
+// store. In MBAFF the top macroblock of the pair waits in the pair buffer
+// while the bottom one is filtered. Blocks hold a macroblock's own rows, so a
+// field macroblock keeps its field lines together. Edge segments pass through
+// one pipeline in a fixed op order. Ops that share samples are at least four
+// cycles apart, which covers the three-cycle read-to-write latency, so the
+// pipeline needs no hazard check.
 module ids_dbf
   import ids_pkg::*;
 #(
@@ -30,20 +31,25 @@ module ids_dbf
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned LS_COLS = line_store_mbs(SMALL);
   localparam int unsigned LS_COL_W = $clog2(LS_COLS);
-  localparam int unsigned NUM_OPS = 48;
   localparam int unsigned OP_W = 6;
   localparam int unsigned NUM_BLKS = 24;
-  localparam int unsigned TOP_BLKS = 8;
-  localparam int unsigned SEG_W = 1 + MB_X_W + 12 + 128 + 1;
-  localparam logic [OP_W-1:0] OP_LUMA_V0 = OP_W'(3);
-  localparam logic [OP_W-1:0] OP_CHROMA_V0 = OP_W'(19);
-  localparam logic [OP_W-1:0] OP_LAST_T = OP_W'(43);
-  localparam logic [OP_W-1:0] OP_LAST = OP_W'(NUM_OPS - 1);
+  localparam int unsigned TOP_BLKS = 12;
+  localparam logic [OP_W-1:0] OP_LUMA_TOP_LAST = OP_W'(27);
+  localparam logic [OP_W-1:0] OP_CHROMA_TOP_LAST = OP_W'(47);
+  localparam logic [OP_W-1:0] OP_LEFT_LAST = OP_W'(7);
+  localparam logic [OP_W-1:0] OP_LAST = OP_W'(55);
+
+  localparam logic [1:0] SRC_CUR = 2'd0;
+  localparam logic [1:0] SRC_LEFT = 2'd1;
+  localparam logic [1:0] SRC_TOP = 2'd2;
+  localparam logic [1:0] SRC_PAIR = 2'd3;
 
   typedef logic [15:0][7:0] blk_t;
+  typedef logic [3:0][7:0] slice_t;
 
   // Parameters of the four blocks along one macroblock edge
   typedef struct packed {
+    logic                           field;
     logic                           intra;
     logic [5:0]                     qp_y;
     logic [SLICE_NUM_W-1:0]         slice_num;
@@ -53,27 +59,13 @@ module ids_dbf
   } edge_par_t;
 
   localparam int unsigned PAR_W = $bits(edge_par_t);
-  localparam int unsigned LS_W = PAR_W + 256 + 512;
+  localparam int unsigned LS_W = 2 * PAR_W + 128 * TOP_BLKS;
 
   typedef enum logic [1:0] {
     S_IDLE,
     S_RUN,
     S_FLUSH
   } state_e;
-
-  typedef enum logic [2:0] {
-    EM_WAIT,
-    EM_LEFT,
-    EM_TOP_WAIT,
-    EM_TOP,
-    EM_DONE
-  } emit_e;
-
-  typedef enum logic [1:0] {
-    SRC_CUR,
-    SRC_LEFT,
-    SRC_TOP
-  } src_e;
 
   // ==========================================================================
   // Helpers
@@ -88,28 +80,30 @@ module ids_dbf
     return nonzero[blk];
   endfunction
 
-  // Blocks 5, 7, 13, 15 (right column) or 10, 11, 14, 15 (bottom row)
-  function automatic edge_par_t edge_of(
-      input logic intra, input logic [5:0] qp_y, input logic [SLICE_NUM_W-1:0] slice_num,
-      input logic [15:0] nonzero, input logic t8x8, input ref_id_t [1:0][3:0] ref_id,
-      input logic [1:0][15:0][1:0][MV_W-1:0] mv, input logic bottom);
+  // Blocks 5, 7, 13, 15 (right column) or 10, 11, 14, 15 (bottom row). The
+  // record's address and position fields are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic edge_par_t edge_of(input dbf_info_t mb, input logic mbaff, input logic bottom);
     edge_par_t       e;
     logic      [3:0] blk;
     int              quadrant;
-    e.intra     = intra;
-    e.qp_y      = qp_y;
-    e.slice_num = slice_num;
+    e.field     = mbaff && mb.field;
+    e.intra     = mb.intra;
+    e.qp_y      = mb.qp_y;
+    e.slice_num = mb.slice_num;
     for (int s = 0; s < 4; s++) begin
       blk        = 4'(bottom ? luma_blk(2'(s), 2'd3) : luma_blk(2'd3, 2'(s)));
-      e.coded[s] = blk_coded(nonzero, t8x8, blk);
-      for (int l = 0; l < 2; l++) e.mv[l][s] = mv[l][blk];
+      e.coded[s] = blk_coded(mb.nonzero, mb.transform_8x8, blk);
+      for (int l = 0; l < 2; l++) e.mv[l][s] = mb.mv[l][blk];
     end
     for (int h = 0; h < 2; h++) begin
       quadrant = bottom ? 2 + h : 1 + 2 * h;
-      for (int l = 0; l < 2; l++) e.ref_id[l][h] = ref_id[l][quadrant];
+      for (int l = 0; l < 2; l++) e.ref_id[l][h] = mb.ref_id[l][quadrant];
     end
     return e;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 
   // ==========================================================================
   // Reception
@@ -129,9 +123,13 @@ module ids_dbf
   logic      [4:0] stream_wr_blk;
   logic      [4:0] stream_rd_blk;
   blk_t            rx_rd_data;
+  logic            mbaff;
 
   assign info.ready  = !rx_info_valid;
   assign recon.ready = !slot_full[wr_slot];
+
+  // Stable for the whole picture
+  always_ff @(posedge clk) mbaff <= pic.params.mbaff;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,46 +169,59 @@ module ids_dbf
       .rd_data(rx_rd_data)
   );
 
-  // Stream order follows the vertical edge order: luma by columns, then
-  // chroma column 0 of Cb and Cr, then column 1.
+  // Stream order follows the op order: luma column 0, chroma column 0 of Cb
+  // and Cr, luma columns 1 to 3, chroma column 1.
   always_comb begin
-    if (!stream_idx[4]) begin
-      stream_rd_blk = luma_blk(stream_idx[3:2], stream_idx[1:0]);
+    if (stream_idx < 5'd4) begin
+      stream_rd_blk = luma_blk(2'd0, stream_idx[1:0]);
+    end else if (stream_idx < 5'd8) begin
+      stream_rd_blk = {2'b10, stream_idx[1], stream_idx[0], 1'b0};
+    end else if (stream_idx < 5'd20) begin
+      stream_rd_blk = luma_blk(2'(5'(stream_idx - 5'd4) >> 2), stream_idx[1:0]);
     end else begin
-      stream_rd_blk = {2'b10, stream_idx[1], stream_idx[0], stream_idx[2]};
+      stream_rd_blk = {2'b10, stream_idx[1], stream_idx[0], 1'b1};
     end
   end
 
   // ==========================================================================
   // Macroblock sequence
   // ==========================================================================
-  // Addresses and the bottom flag of the record are not needed here
+  // The address field of the record is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   dbf_info_t                cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  edge_par_t                left_par;
-  edge_par_t                top_par;
-  edge_par_t                lt_bottom;
+  edge_par_t [         1:0] left_par;
+  edge_par_t [         1:0] top_par;
+  edge_par_t [         1:0] lt_bottom;
+  edge_par_t                pair_right;
+  edge_par_t                pair_bottom;
+  logic                     left_field;
+  logic                     above_field;
+  logic                     cur_field;
+  logic                     cur_bottom;
+  logic                     rx_bottom;
   logic                     first_mb;
   logic                     lt_valid;
   logic      [  MB_X_W-1:0] lt_mb_x;
   logic      [  MB_Y_W-1:0] lt_mb_y;
   logic                     lt_last_row;
   logic                     run_first;
+  logic                     run_second;
   logic                     ops_issued;
-  logic                     luma_v0_done;
-  logic                     chroma_v0_done;
-  logic                     luma_final;
-  logic                     chroma_final;
+  logic                     left_done;
+  logic                     left_here;
+  logic                     left_final;
+  logic                     top_here;
+  logic                     has_top;
+  logic      [  MB_Y_W-1:0] pair_row;
   logic                     ls_written;
   logic                     t_done;
   logic                     ops_done;
   logic                     mb_done;
   logic                     flush_done;
-  emit_e                    emit;
-  logic      [         4:0] emit_row;
-  logic                     emit_push;
-  logic                     emit_ready;
+  logic                     emit_done;
+  logic                     new_pair;
+  logic                     pair_end;
   logic                     ls_wr_en;
   logic                     ls_rd_en;
   logic      [LS_COL_W-1:0] ls_rd_addr;
@@ -221,10 +232,30 @@ module ids_dbf
   logic                     bypass;
   logic      [    LS_W-1:0] bypass_data;
   logic      [         8:0] last_row_y;
+  logic      [        11:0] lt_y0;
+  logic      [        11:0] cur_y0;
 
+  assign cur_field = mbaff && cur.field;
+  assign cur_bottom = mbaff && cur.bottom;
+  assign rx_bottom = mbaff && rx_info.bottom;
+  assign pair_row = mbaff ? (cur.mb_y >> 1) : cur.mb_y;
+  assign left_field = left_par[0].field;
+  assign above_field = mbaff && (pair_row != '0) && top_par[0].field;
   assign last_row_y = pic.params.height_mbs - 9'd1;
   assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot];
-  assign mb_done = (state == S_RUN) && ops_done && (emit == EM_DONE) && (ls_written || !lt_valid);
+  assign new_pair = start_mb && !rx_bottom;
+  assign pair_end = mb_done && cur.last;
+  assign mb_done = (state == S_RUN) && ops_done && emit_done && (ls_written || !left_here);
+  assign lt_last_row = ({1'b0, lt_mb_y} == last_row_y);
+  assign lt_y0 = mbaff ? 12'({lt_mb_y >> 1, 5'd0}) : 12'({lt_mb_y, 4'd0});
+  assign cur_y0 = mbaff ? 12'({cur.mb_y >> 1, 5'd0}) : 12'({cur.mb_y, 4'd0});
+
+  // The left pair is sent and stored by the bottom macroblock, or by the top
+  // one when the pair starts a row and the left pair ended the row above.
+  assign left_here = lt_valid && (!mbaff || ((cur.mb_x == '0) ? !cur.bottom : cur.bottom));
+  assign left_final = (cur.mb_x == '0) || left_done;
+  assign top_here = mbaff ? (cur.bottom && pair_row != '0) : (cur.mb_y != '0);
+  assign has_top = cur_field ? (pair_row != '0) : (cur_bottom || pair_row != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -232,18 +263,20 @@ module ids_dbf
       first_mb      <= 1'b1;
       lt_valid      <= 1'b0;
       run_first     <= 1'b0;
+      run_second    <= 1'b0;
       stream_active <= 1'b0;
       stream_idx    <= '0;
     end else begin
-      run_first <= start_mb;
+      run_first  <= start_mb;
+      run_second <= run_first;
       case (state)
         S_IDLE: begin
           if (start_mb) begin
             state         <= S_RUN;
-            lt_valid      <= !first_mb;
             first_mb      <= 1'b0;
             stream_active <= 1'b1;
             stream_idx    <= '0;
+            if (!rx_bottom) lt_valid <= !first_mb;
           end
         end
         S_RUN: begin
@@ -265,40 +298,29 @@ module ids_dbf
     end
   end
 
-  // Macroblock records
+  // Macroblock records. A new pair, or the end of the picture, moves the
+  // finished pair into the left buffers.
   always_ff @(posedge clk) begin
-    if (start_mb) begin
-      cur <= rx_info;
-      left_par <= edge_of(
-          cur.intra,
-          cur.qp_y,
-          cur.slice_num,
-          cur.nonzero,
-          cur.transform_8x8,
-          cur.ref_id,
-          cur.mv,
-          1'b0
-      );
-      lt_bottom <= edge_of(
-          cur.intra,
-          cur.qp_y,
-          cur.slice_num,
-          cur.nonzero,
-          cur.transform_8x8,
-          cur.ref_id,
-          cur.mv,
-          1'b1
-      );
-      lt_mb_x <= cur.mb_x;
-      lt_mb_y <= cur.mb_y;
+    if (start_mb) cur <= rx_info;
+    if (new_pair || pair_end) begin
+      if (mbaff) begin
+        left_par[0]  <= pair_right;
+        left_par[1]  <= edge_of(cur, 1'b1, 1'b0);
+        lt_bottom[0] <= pair_bottom;
+      end else begin
+        left_par[0]  <= edge_of(cur, 1'b0, 1'b0);
+        left_par[1]  <= edge_of(cur, 1'b0, 1'b0);
+        lt_bottom[0] <= edge_of(cur, 1'b0, 1'b1);
+      end
+      lt_bottom[1] <= edge_of(cur, mbaff, 1'b1);
+      lt_mb_x      <= cur.mb_x;
+      lt_mb_y      <= cur.mb_y;
     end
-    if (mb_done && cur.last) begin
-      lt_mb_x <= cur.mb_x;
-      lt_mb_y <= cur.mb_y;
+    if (start_mb && rx_bottom) begin
+      pair_right  <= edge_of(cur, 1'b1, 1'b0);
+      pair_bottom <= edge_of(cur, 1'b1, 1'b1);
     end
   end
-
-  assign lt_last_row = ({1'b0, lt_mb_y} == last_row_y);
 
   always_ff @(posedge clk) begin
     stream_wr     <= stream_active;
@@ -308,90 +330,123 @@ module ids_dbf
   // ==========================================================================
   // Block buffers
   // ==========================================================================
-  blk_t [NUM_BLKS-1:0] cur_blk;
-  blk_t [NUM_BLKS-1:0] left_blk;
-  blk_t [TOP_BLKS-1:0] top_blk;
-  logic                wb_valid;
-  src_e                wb_p_src;
-  logic [         4:0] wb_p_idx;
-  logic [         4:0] wb_q_idx;
-  blk_t                wb_p_data;
-  blk_t                wb_q_data;
-  logic [        15:0] wb_p_mask;
-  logic [        15:0] wb_q_mask;
-
-  function automatic blk_t merge(input blk_t old, input blk_t upd, input logic [15:0] mask);
-    blk_t v;
-    for (int k = 0; k < 16; k++) v[k] = mask[k] ? upd[k] : old[k];
-    return v;
-  endfunction
+  blk_t   [         1:0][NUM_BLKS-1:0] left_blk;
+  blk_t   [NUM_BLKS-1:0]               cur_blk;
+  blk_t   [NUM_BLKS-1:0]               pair_blk;
+  blk_t   [TOP_BLKS-1:0]               top_blk;
+  logic                                wb_valid;
+  logic   [         1:0]               wb_p_src;
+  logic                                wb_p_mb;
+  logic   [         3:0][         6:0] wb_p_ptr;
+  logic   [         3:0][         6:0] wb_q_ptr;
+  slice_t [         3:0]               wb_p_data;
+  slice_t [         3:0]               wb_q_data;
+  logic   [         3:0][         3:0] wb_p_mask;
+  logic   [         3:0][         3:0] wb_q_mask;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BLKS; b++) begin
       if (stream_wr && stream_wr_blk == 5'(b)) begin
         cur_blk[b] <= rx_rd_data;
-      end else if (wb_valid && wb_q_idx == 5'(b)) begin
-        cur_blk[b] <= merge(cur_blk[b], wb_q_data, wb_q_mask);
-      end else if (wb_valid && wb_p_src == SRC_CUR && wb_p_idx == 5'(b)) begin
-        cur_blk[b] <= merge(cur_blk[b], wb_p_data, wb_p_mask);
+      end else if (wb_valid) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int k = 0; k < 4; k++) begin
+            if (wb_q_ptr[i][6:2] == 5'(b) && wb_q_mask[i][k])
+              cur_blk[b][{wb_q_ptr[i][1:0], 2'(k)}] <= wb_q_data[i][k];
+            if (wb_p_src == SRC_CUR && wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
+              cur_blk[b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
+          end
+        end
       end
     end
 
     for (int b = 0; b < NUM_BLKS; b++) begin
-      if (start_mb || (mb_done && cur.last)) begin
-        left_blk[b] <= cur_blk[b];
-      end else if (wb_valid && wb_p_src == SRC_LEFT && wb_p_idx == 5'(b)) begin
-        left_blk[b] <= merge(left_blk[b], wb_p_data, wb_p_mask);
+      if (start_mb && rx_bottom) begin
+        pair_blk[b] <= cur_blk[b];
+      end else if (wb_valid && wb_p_src == SRC_PAIR) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int k = 0; k < 4; k++) begin
+            if (wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
+              pair_blk[b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
+          end
+        end
+      end
+    end
+
+    for (int m = 0; m < 2; m++) begin
+      for (int b = 0; b < NUM_BLKS; b++) begin
+        if (new_pair || pair_end) begin
+          if (m == 0) left_blk[m][b] <= mbaff ? pair_blk[b] : cur_blk[b];
+          else left_blk[m][b] <= cur_blk[b];
+        end else if (wb_valid && wb_p_src == SRC_LEFT && wb_p_mb == 1'(m)) begin
+          for (int i = 0; i < 4; i++) begin
+            for (int k = 0; k < 4; k++) begin
+              if (wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
+                left_blk[m][b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
+            end
+          end
+        end
       end
     end
 
     for (int b = 0; b < TOP_BLKS; b++) begin
       if (top_load) begin
-        if (b < 4) top_blk[b] <= bypass ? bypass_data[128*b+:128] : ls_rd_data[128*b+:128];
-        else
-          top_blk[b] <= {
-            bypass ? bypass_data[512+64*(b-4)+:64] : ls_rd_data[512+64*(b-4)+:64], 64'd0
-          };
-      end else if (wb_valid && wb_p_src == SRC_TOP && wb_p_idx == 5'(b)) begin
-        top_blk[b] <= merge(top_blk[b], wb_p_data, wb_p_mask);
+        top_blk[b] <= bypass ? bypass_data[128*b+:128] : ls_rd_data[128*b+:128];
+      end else if (wb_valid && wb_p_src == SRC_TOP) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int k = 0; k < 4; k++) begin
+            if (wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
+              top_blk[b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
+          end
+        end
       end
     end
 
-    if (top_load)
-      top_par <= bypass ? edge_par_t'(bypass_data[LS_W-1-:PAR_W]) :
-        edge_par_t'(ls_rd_data[LS_W-1-:PAR_W]);
+    if (top_load) top_par <= bypass ? bypass_data[LS_W-1-:2*PAR_W] : ls_rd_data[LS_W-1-:2*PAR_W];
   end
 
   // ==========================================================================
   // Line store of pending rows
   // ==========================================================================
-  // One word per MB column: luma rows 12 to 15, chroma rows 6 and 7 of Cb and
-  // Cr, and the parameters of the bottom blocks. A left macroblock is written
-  // once the current one has filtered its left edge. When the left one ends a
-  // row it is written in the cycle of the top read, which takes the written
-  // word instead when both address the same column (one-column pictures).
+  // One word per MB or pair column: the last eight luma and four chroma rows
+  // in picture order, and the parameters of the bottom blocks of both
+  // macroblocks. A left pair is written once the current one has filtered
+  // its left edges. When the left pair ends a row it is written in the cycle
+  // of the top read, which takes the written word instead when both address
+  // the same column (one-column pictures).
   always_comb begin
+    logic [4:0] y;
+    logic       m;
+    logic [3:0] r;
     ls_wr_data = '0;
-    for (int s = 0; s < 4; s++) begin
-      ls_wr_data[128*s+:128] = left_blk[luma_blk(2'(s), 2'd3)];
-    end
-    for (int c = 0; c < 2; c++) begin
-      for (int s = 0; s < 2; s++) begin
-        ls_wr_data[512+128*c+64*s+:64] = left_blk[16+4*c+2+s][15:8];
+    for (int t = 0; t < 8; t++) begin
+      y = 5'(24 + t);
+      if (!mbaff) {m, r} = {1'b0, 4'(8 + t)};
+      else if (left_par[0].field) {m, r} = {y[0], y[4:1]};
+      else {m, r} = y;
+      for (int c = 0; c < 4; c++) begin
+        ls_wr_data[128*(4*(t/4)+c)+32*(t%4)+:32] =
+            left_blk[m][luma_blk(2'(c), r[3:2])][4*r[1:0]+:4];
       end
     end
-    ls_wr_data[LS_W-1-:PAR_W] = lt_bottom;
+    for (int t = 0; t < 4; t++) begin
+      y = 5'(12 + t);
+      if (!mbaff) {m, r} = {1'b0, 4'(4 + t)};
+      else if (left_par[0].field) {m, r} = {y[0], 1'b0, y[3:1]};
+      else {m, r} = {y[3], 1'b0, y[2:0]};
+      for (int comp = 0; comp < 2; comp++) begin
+        for (int c = 0; c < 2; c++) begin
+          ls_wr_data[128*(8+2*comp+c)+32*t+:32] = left_blk[m][16+4*comp+2*r[2]+c][4*r[1:0]+:4];
+        end
+      end
+    end
+    ls_wr_data[LS_W-1-:2*PAR_W] = lt_bottom;
   end
 
-  assign ls_rd_en = run_first;
+  assign ls_rd_en   = run_first && !cur_bottom;
   assign ls_rd_addr = cur.mb_x[LS_COL_W-1:0];
   assign ls_wr_addr = lt_mb_x[LS_COL_W-1:0];
-  assign ls_wr_en = (state == S_RUN) && lt_valid && !ls_written && chroma_final;
-
-  // The left macroblock is final at once when the current one starts a row,
-  // otherwise after the current one filtered its left edges.
-  assign luma_final = (cur.mb_x == '0) || luma_v0_done;
-  assign chroma_final = (cur.mb_x == '0) || chroma_v0_done;
+  assign ls_wr_en   = (state == S_RUN) && left_here && !ls_written && left_final;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_mb) ls_written <= 1'b0;
@@ -417,28 +472,37 @@ module ids_dbf
       .rd_data(ls_rd_data)
   );
 
-
   // ==========================================================================
   // Edge segment sequence
   // ==========================================================================
-  // Ops 0..15 luma vertical, 16..23 chroma vertical, 24..39 luma horizontal,
-  // 40..47 chroma horizontal. Each op covers one 4-line segment in GROUPS
-  // steps of LINES lines.
-  logic [   OP_W-1:0] op_n;
-  logic [GROUP_W-1:0] op_g;
-  logic               issue;
-  logic               op_vertical;
-  logic               op_chroma;
-  logic               op_comp;
-  logic [        1:0] op_edge;
-  logic [        1:0] op_seg;
-  src_e               op_p_src;
-  logic [        4:0] op_p_idx;
-  logic [        4:0] op_q_idx;
+  // Each op covers one 4-line segment in GROUPS steps of LINES lines. The
+  // second field passes of the top edges run only for a frame macroblock
+  // under a field pair.
+  logic [   OP_W-1:0]      op_n;
+  logic [GROUP_W-1:0]      op_g;
+  logic                    issue;
+  logic                    two_pass;
+  logic                    op_vertical;
+  logic                    op_chroma;
+  logic                    op_comp;
+  logic [        1:0]      op_edge;
+  logic [        1:0]      op_seg;
+  logic                    op_mb_edge;
+  logic [        1:0]      op_p_src;
+  logic                    op_p_mb;
+  logic [        3:0][6:0] op_p_ptr;
+  logic [        3:0][6:0] op_q_ptr;
+  logic [        3:0][3:0] op_q_luma_row;
+  logic [        1:0]      op_bs_slot;
+  logic [        5:0]      op_t_last;
 
-  // The first op decodes two cycles after the stream starts, so each block is
-  // loaded by the time its first op reads it.
-  assign issue = (state == S_RUN) && !ops_issued && !run_first;
+  assign two_pass = !cur_field && !cur_bottom && above_field;
+  assign op_t_last = two_pass ? 6'd51 : 6'd47;
+
+  // The first op decodes three cycles after the stream starts, so op n reads
+  // blocks up to stream position n + 1, which a parity-grouped left-edge op
+  // of a frame macroblock beside a field pair needs.
+  assign issue = (state == S_RUN) && !ops_issued && !run_first && !run_second;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -452,133 +516,161 @@ module ids_dbf
     end else if (issue) begin
       op_g <= (op_g == GROUP_W'(GROUPS - 1)) ? '0 : op_g + 1'b1;
       if (op_g == GROUP_W'(GROUPS - 1)) begin
-        op_n <= op_n + 1'b1;
+        if (!two_pass && (op_n == OP_LUMA_TOP_LAST || op_n == OP_CHROMA_TOP_LAST))
+          op_n <= op_n + OP_W'(5);
+        else op_n <= op_n + 1'b1;
         if (op_n == OP_LAST) ops_issued <= 1'b1;
       end
     end
   end
 
-  // Decode
-  always_comb begin
-    logic [3:0] m;
-    op_vertical = (op_n < OP_W'(24));
-    op_chroma   = (op_n >= OP_W'(16) && op_n < OP_W'(24)) || (op_n >= OP_W'(40));
-    if (op_n < OP_W'(16)) m = 4'(op_n);
-    else if (op_n < OP_W'(24)) m = 4'(op_n - OP_W'(16));
-    else if (op_n < OP_W'(40)) m = 4'(op_n - OP_W'(24));
-    else m = 4'(op_n - OP_W'(40));
-
-    if (!op_chroma) begin
-      op_comp  = 1'b0;
-      op_edge  = m[3:2];
-      op_seg   = m[1:0];
-      op_q_idx = op_vertical ? luma_blk(op_edge, op_seg) : luma_blk(op_seg, op_edge);
-      if (op_edge == 2'd0) begin
-        op_p_src = op_vertical ? SRC_LEFT : SRC_TOP;
-        op_p_idx = op_vertical ? luma_blk(2'd3, op_seg) : {3'd0, op_seg};
-      end else begin
-        op_p_src = SRC_CUR;
-        op_p_idx = op_vertical ? luma_blk(op_edge - 2'd1, op_seg) :
-            luma_blk(op_seg, op_edge - 2'd1);
-      end
-    end else begin
-      op_comp = m[1];
-      op_edge = {1'b0, m[2]};
-      op_seg = {1'b0, m[0]};
-      op_q_idx = op_vertical ? {2'b10, op_comp, op_seg[0], op_edge[0]} :
-          {2'b10, op_comp, op_edge[0], op_seg[0]};
-      if (op_edge == 2'd0) begin
-        op_p_src = op_vertical ? SRC_LEFT : SRC_TOP;
-        op_p_idx = op_vertical ? {2'b10, op_comp, op_seg[0], 1'b1} : {3'd1, op_comp, op_seg[0]};
-      end else begin
-        op_p_src = SRC_CUR;
-        op_p_idx = op_vertical ? {2'b10, op_comp, op_seg[0], 1'b0} : {2'b10, op_comp, 1'b0, op_seg[0]};
-      end
-    end
-  end
+  ids_dbf_op u_op (
+      .op_n       (op_n),
+      .mbaff      (mbaff),
+      .cur_field  (cur_field),
+      .cur_bottom (cur_bottom),
+      .left_field (left_field),
+      .above_field(above_field),
+      .vertical   (op_vertical),
+      .chroma     (op_chroma),
+      .comp       (op_comp),
+      .edge_n     (op_edge),
+      .seg        (op_seg),
+      .mb_edge    (op_mb_edge),
+      .p_src      (op_p_src),
+      .p_mb       (op_p_mb),
+      .p_ptr      (op_p_ptr),
+      .q_ptr      (op_q_ptr),
+      .q_luma_row (op_q_luma_row),
+      .bs_slot    (op_bs_slot)
+  );
 
   // ==========================================================================
   // Boundary strength and thresholds
   // ==========================================================================
-  logic                                    left_en;
-  logic                                    top_en;
-  logic                                    inner_en;
-  logic                                    edge_en;
-  logic                                    p_intra;
-  logic                                    p_coded;
-  ref_id_t [      1:0]                     p_ref;
-  logic    [      1:0][1:0][MV_W-1:0]      p_mv;
-  ref_id_t [      1:0]                     q_ref;
-  logic    [      1:0][1:0][MV_W-1:0]      q_mv;
-  logic    [      2:0]                     bs_calc;
-  logic    [      2:0]                     bs_luma;
-  logic    [      1:0][1:0][     3:0][2:0] bs_tab;  // [horizontal][edge 0 or 2][segment]
-  logic    [LINES-1:0][2:0]                line_bs;
-  logic    [      5:0]                     qp_p;
-  logic    [      7:0]                     th_alpha;
-  logic    [      4:0]                     th_beta;
-  logic    [      2:0][4:0]                th_tc0;
+  logic                                 left_en;
+  logic                                 top_en;
+  logic                                 inner_en;
+  logic                                 edge_en;
+  edge_par_t                            p_par;
+  logic                                 p_intra;
+  logic                                 p_field;
+  logic      [LINES-1:0]                p_coded;
+  logic      [LINES-1:0]                q_coded;
+  ref_id_t   [      1:0]                p_ref;
+  logic      [      1:0][1:0][MV_W-1:0] p_mv;
+  ref_id_t   [      1:0]                q_ref;
+  logic      [      1:0][1:0][MV_W-1:0] q_mv;
+  logic      [LINES-1:0][2:0]           bs_calc;
+  logic      [      3:0][3:0][     2:0] bs_tab;  // [slot][segment]
+  logic      [     15:0][2:0]           bs_row;  // left edge, by luma row
+  logic      [LINES-1:0][2:0]           line_bs;
+  logic      [      5:0]                qp_p;
+  logic      [      7:0]                th_alpha;
+  logic      [      4:0]                th_beta;
+  logic      [      2:0][4:0]           th_tc0;
 
   assign inner_en = (cur.disable_deblocking_idc != 2'd1);
-  assign left_en  = inner_en && (cur.mb_x != '0) &&
-      !(cur.disable_deblocking_idc == 2'd2 && left_par.slice_num != cur.slice_num);
-  assign top_en   = inner_en && (cur.mb_y != '0) &&
-      !(cur.disable_deblocking_idc == 2'd2 && top_par.slice_num != cur.slice_num);
 
   always_comb begin
+    case (op_p_src)
+      SRC_LEFT: p_par = left_par[op_p_mb];
+      SRC_TOP:  p_par = top_par[op_p_mb];
+      default:  p_par = pair_bottom;
+    endcase
+  end
+
+  assign left_en = inner_en && (cur.mb_x != '0) &&
+      !(cur.disable_deblocking_idc == 2'd2 && left_par[0].slice_num != cur.slice_num);
+  assign top_en = inner_en && has_top &&
+      !(cur.disable_deblocking_idc == 2'd2 && p_par.slice_num != cur.slice_num);
+
+  // Line k of a step is line op_g * LINES + k of the segment. Horizontal
+  // edges take the blocks of p0 and q0 for every line.
+  always_comb begin
+    logic [1:0] line;
+    logic [1:0] p_line;
+    logic [1:0] q_line;
+    logic [3:0] p_blk;
+    logic [3:0] q_blk;
     edge_en = (op_edge == 2'd0) ? (op_vertical ? left_en : top_en) :
         (inner_en && (!cur.transform_8x8 || !op_edge[0]));
-    for (int l = 0; l < 2; l++) begin
-      q_ref[l] = cur.ref_id[l][op_q_idx[3:2]];
-      q_mv[l]  = cur.mv[l][op_q_idx[3:0]];
+    p_intra = (op_p_src == SRC_CUR) ? cur.intra : p_par.intra;
+    p_field = (op_p_src == SRC_CUR) ? cur_field : p_par.field;
+    qp_p = (op_p_src == SRC_CUR) ? cur.qp_y : p_par.qp_y;
+    for (int k = 0; k < LINES; k++) begin
+      line   = 2'(int'(op_g) * LINES + k);
+      p_line = op_vertical ? line : 2'd3;
+      q_line = op_vertical ? line : 2'd0;
+      p_blk  = op_p_ptr[p_line][5:2];
+      q_blk  = op_q_ptr[q_line][5:2];
+      case (op_p_src)
+        SRC_CUR:  p_coded[k] = blk_coded(cur.nonzero, cur.transform_8x8, p_blk);
+        SRC_LEFT: p_coded[k] = p_par.coded[{p_blk[3], p_blk[1]}];
+        default:  p_coded[k] = p_par.coded[op_seg];
+      endcase
+      q_coded[k] = blk_coded(cur.nonzero, cur.transform_8x8, q_blk);
     end
-    if (op_edge == 2'd0) begin
-      p_intra = op_vertical ? left_par.intra : top_par.intra;
-      p_coded = op_vertical ? left_par.coded[op_seg] : top_par.coded[op_seg];
-      qp_p    = op_vertical ? left_par.qp_y : top_par.qp_y;
-      for (int l = 0; l < 2; l++) begin
-        p_ref[l] = op_vertical ? left_par.ref_id[l][op_seg[1]] : top_par.ref_id[l][op_seg[1]];
-        p_mv[l]  = op_vertical ? left_par.mv[l][op_seg] : top_par.mv[l][op_seg];
-      end
-    end else begin
-      p_intra = cur.intra;
-      p_coded = blk_coded(cur.nonzero, cur.transform_8x8, op_p_idx[3:0]);
-      qp_p    = cur.qp_y;
-      for (int l = 0; l < 2; l++) begin
-        p_ref[l] = cur.ref_id[l][op_p_idx[3:2]];
-        p_mv[l]  = cur.mv[l][op_p_idx[3:0]];
+    p_blk = op_p_ptr[op_vertical?2'd0 : 2'd3][5:2];
+    q_blk = op_q_ptr[0][5:2];
+    for (int l = 0; l < 2; l++) begin
+      q_ref[l] = cur.ref_id[l][q_blk[3:2]];
+      q_mv[l]  = cur.mv[l][q_blk];
+      if (op_p_src == SRC_CUR) begin
+        p_ref[l] = cur.ref_id[l][p_blk[3:2]];
+        p_mv[l]  = cur.mv[l][p_blk];
+      end else if (op_p_src == SRC_LEFT) begin
+        p_ref[l] = p_par.ref_id[l][{p_blk[3], p_blk[1]}>>1];
+        p_mv[l]  = p_par.mv[l][{p_blk[3], p_blk[1]}];
+      end else begin
+        p_ref[l] = p_par.ref_id[l][op_seg>>1];
+        p_mv[l]  = p_par.mv[l][op_seg];
       end
     end
   end
 
-  ids_dbf_bs u_bs (
-      .mb_edge(op_edge == 2'd0),
-      .field  (cur.field),
-      .p_intra(p_intra),
-      .p_coded(p_coded),
-      .p_ref  (p_ref),
-      .p_mv   (p_mv),
-      .q_intra(cur.intra),
-      .q_coded(blk_coded(cur.nonzero, cur.transform_8x8, op_q_idx[3:0])),
-      .q_ref  (q_ref),
-      .q_mv   (q_mv),
-      .bs     (bs_calc)
+  ids_dbf_bs #(
+      .LINES(LINES)
+  ) u_bs (
+      .mb_edge    (op_mb_edge),
+      .bs4_allowed((mbaff && op_vertical) || (!p_field && !cur_field)),
+      .mixed      (op_mb_edge && (p_field != cur_field)),
+      .field      (cur_field),
+      .p_intra    (p_intra),
+      .p_coded    (p_coded),
+      .p_ref      (p_ref),
+      .p_mv       (p_mv),
+      .q_intra    (cur.intra),
+      .q_coded    (q_coded),
+      .q_ref      (q_ref),
+      .q_mv       (q_mv),
+      .bs         (bs_calc)
   );
 
-  assign bs_luma = edge_en ? bs_calc : 3'd0;
-
-  // Chroma lines 2k and 2k + 1 take the strength of luma lines 4k to 4k + 3
+  // Chroma lines take the strength of the luma line at twice their position;
+  // on the left edge through the per-row table, elsewhere by segment.
   always_comb begin
-    logic line_half;
+    logic [1:0] line;
     for (int k = 0; k < LINES; k++) begin
-      line_half = 1'((int'(op_g) * LINES + k) >> 1);
-      if (op_chroma) line_bs[k] = bs_tab[!op_vertical][op_edge[0]][{op_seg[0], line_half}];
-      else line_bs[k] = bs_luma;
+      line = 2'(int'(op_g) * LINES + k);
+      if (!op_chroma) line_bs[k] = edge_en ? bs_calc[k] : 3'd0;
+      else if (op_mb_edge && op_vertical) line_bs[k] = bs_row[op_q_luma_row[line]];
+      else line_bs[k] = bs_tab[op_bs_slot][{op_seg[0], line[1]}];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue && !op_chroma && !op_edge[0]) bs_tab[!op_vertical][op_edge[1]][op_seg] <= bs_luma;
+    logic [1:0] line;
+    if (issue && !op_chroma) begin
+      if (op_mb_edge && op_vertical) begin
+        for (int k = 0; k < LINES; k++) begin
+          line = 2'(int'(op_g) * LINES + k);
+          bs_row[op_q_luma_row[line]] <= line_bs[k];
+        end
+      end else if (op_mb_edge || op_edge == 2'd2) begin
+        bs_tab[op_bs_slot][op_seg] <= line_bs[0];
+      end
+    end
   end
 
   ids_dbf_thresh u_thresh (
@@ -604,9 +696,10 @@ module ids_dbf
   logic [GROUP_W-1:0]      ds_g;
   logic                    ds_vertical;
   logic                    ds_chroma;
-  src_e                    ds_p_src;
-  logic [        4:0]      ds_p_idx;
-  logic [        4:0]      ds_q_idx;
+  logic [        1:0]      ds_p_src;
+  logic                    ds_p_mb;
+  logic [        3:0][6:0] ds_p_ptr;
+  logic [        3:0][6:0] ds_q_ptr;
   logic [  LINES-1:0][2:0] ds_bs;
   logic [        7:0]      ds_alpha;
   logic [        4:0]      ds_beta;
@@ -624,8 +717,9 @@ module ids_dbf
       ds_vertical <= op_vertical;
       ds_chroma   <= op_chroma;
       ds_p_src    <= op_p_src;
-      ds_p_idx    <= op_p_idx;
-      ds_q_idx    <= op_q_idx;
+      ds_p_mb     <= op_p_mb;
+      ds_p_ptr    <= op_p_ptr;
+      ds_q_ptr    <= op_q_ptr;
       ds_bs       <= line_bs;
       ds_alpha    <= th_alpha;
       ds_beta     <= th_beta;
@@ -641,9 +735,10 @@ module ids_dbf
   logic [GROUP_W-1:0]      rs_g;
   logic                    rs_vertical;
   logic                    rs_chroma;
-  src_e                    rs_p_src;
-  logic [        4:0]      rs_p_idx;
-  logic [        4:0]      rs_q_idx;
+  logic [        1:0]      rs_p_src;
+  logic                    rs_p_mb;
+  logic [        3:0][6:0] rs_p_ptr;
+  logic [        3:0][6:0] rs_q_ptr;
   blk_t                    rs_p;
   blk_t                    rs_q;
   logic [  LINES-1:0][2:0] rs_bs;
@@ -651,13 +746,18 @@ module ids_dbf
   logic [        4:0]      rs_beta;
   logic [        2:0][4:0] rs_tc0;
   blk_t                    p_read;
+  blk_t                    q_read;
 
   always_comb begin
-    case (ds_p_src)
-      SRC_LEFT: p_read = left_blk[ds_p_idx];
-      SRC_TOP:  p_read = top_blk[ds_p_idx[2:0]];
-      default:  p_read = cur_blk[ds_p_idx];
-    endcase
+    for (int i = 0; i < 4; i++) begin
+      case (ds_p_src)
+        SRC_LEFT: p_read[4*i+:4] = left_blk[ds_p_mb][ds_p_ptr[i][6:2]][4*ds_p_ptr[i][1:0]+:4];
+        SRC_TOP:  p_read[4*i+:4] = top_blk[4'(ds_p_ptr[i][6:2])][4*ds_p_ptr[i][1:0]+:4];
+        SRC_PAIR: p_read[4*i+:4] = pair_blk[ds_p_ptr[i][6:2]][4*ds_p_ptr[i][1:0]+:4];
+        default:  p_read[4*i+:4] = cur_blk[ds_p_ptr[i][6:2]][4*ds_p_ptr[i][1:0]+:4];
+      endcase
+      q_read[4*i+:4] = cur_blk[ds_q_ptr[i][6:2]][4*ds_q_ptr[i][1:0]+:4];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -672,10 +772,11 @@ module ids_dbf
       rs_vertical <= ds_vertical;
       rs_chroma   <= ds_chroma;
       rs_p_src    <= ds_p_src;
-      rs_p_idx    <= ds_p_idx;
-      rs_q_idx    <= ds_q_idx;
+      rs_p_mb     <= ds_p_mb;
+      rs_p_ptr    <= ds_p_ptr;
+      rs_q_ptr    <= ds_q_ptr;
       rs_p        <= p_read;
-      rs_q        <= cur_blk[ds_q_idx];
+      rs_q        <= q_read;
       rs_bs       <= ds_bs;
       rs_alpha    <= ds_alpha;
       rs_beta     <= ds_beta;
@@ -686,8 +787,8 @@ module ids_dbf
   // ==========================================================================
   // Filter stages
   // ==========================================================================
-  // Line k of a step is line rs_g * LINES + k of the segment: a row of both
-  // blocks for vertical edges, a column for horizontal edges.
+  // Slice i of a side is row i of its block: a line for vertical edges, a
+  // depth for horizontal edges (p3 first, q0 first).
   function automatic logic [3:0] pos(input logic vertical, input logic p_side,
                                      input logic [1:0] line, input logic [1:0] depth);
     logic [1:0] along;
@@ -730,13 +831,15 @@ module ids_dbf
     );
   end
 
-  logic               f1_valid;
-  logic [   OP_W-1:0] f1_n;
-  logic [GROUP_W-1:0] f1_g;
-  logic               f1_vertical;
-  src_e               f1_p_src;
-  logic [        4:0] f1_p_idx;
-  logic [        4:0] f1_q_idx;
+  logic                    f1_valid;
+  logic [   OP_W-1:0]      f1_n;
+  logic [GROUP_W-1:0]      f1_g;
+  logic                    f1_vertical;
+  logic                    f1_chroma;
+  logic [        1:0]      f1_p_src;
+  logic                    f1_p_mb;
+  logic [        3:0][6:0] f1_p_ptr;
+  logic [        3:0][6:0] f1_q_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) f1_valid <= 1'b0;
@@ -748,19 +851,23 @@ module ids_dbf
       f1_n        <= rs_n;
       f1_g        <= rs_g;
       f1_vertical <= rs_vertical;
+      f1_chroma   <= rs_chroma;
       f1_p_src    <= rs_p_src;
-      f1_p_idx    <= rs_p_idx;
-      f1_q_idx    <= rs_q_idx;
+      f1_p_mb     <= rs_p_mb;
+      f1_p_ptr    <= rs_p_ptr;
+      f1_q_ptr    <= rs_q_ptr;
     end
   end
 
-  // Write-back of the changed samples
+  // Write-back of the changed samples; chroma changes p0 and q0 only
   always_comb begin
     logic [1:0] line;
+    logic [3:0] at;
     wb_valid  = f1_valid;
     wb_p_src  = f1_p_src;
-    wb_p_idx  = f1_p_idx;
-    wb_q_idx  = f1_q_idx;
+    wb_p_mb   = f1_p_mb;
+    wb_p_ptr  = f1_p_ptr;
+    wb_q_ptr  = f1_q_ptr;
     wb_p_data = '0;
     wb_q_data = '0;
     wb_p_mask = '0;
@@ -768,24 +875,26 @@ module ids_dbf
     for (int k = 0; k < LINES; k++) begin
       line = 2'(int'(f1_g) * LINES + k);
       for (int d = 0; d < 3; d++) begin
-        wb_p_data[pos(f1_vertical, 1'b1, line, 2'(d))] = out_p[k][d];
-        wb_q_data[pos(f1_vertical, 1'b0, line, 2'(d))] = out_q[k][d];
-        wb_p_mask[pos(f1_vertical, 1'b1, line, 2'(d))] = out_filtered[k];
-        wb_q_mask[pos(f1_vertical, 1'b0, line, 2'(d))] = out_filtered[k];
+        if (d == 0 || !f1_chroma) begin
+          at = pos(f1_vertical, 1'b1, line, 2'(d));
+          wb_p_data[at[3:2]][at[1:0]] = out_p[k][d];
+          wb_p_mask[at[3:2]][at[1:0]] = out_filtered[k];
+          at = pos(f1_vertical, 1'b0, line, 2'(d));
+          wb_q_data[at[3:2]][at[1:0]] = out_q[k][d];
+          wb_q_mask[at[3:2]][at[1:0]] = out_filtered[k];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_mb) begin
-      luma_v0_done   <= 1'b0;
-      chroma_v0_done <= 1'b0;
-      t_done         <= 1'b0;
-      ops_done       <= 1'b0;
+      left_done <= 1'b0;
+      t_done    <= 1'b0;
+      ops_done  <= 1'b0;
     end else if (f1_valid && f1_g == GROUP_W'(GROUPS - 1)) begin
-      if (f1_n == OP_LUMA_V0) luma_v0_done <= 1'b1;
-      if (f1_n == OP_CHROMA_V0) chroma_v0_done <= 1'b1;
-      if (f1_n == OP_LAST_T) t_done <= 1'b1;
+      if (f1_n == OP_LEFT_LAST) left_done <= 1'b1;
+      if (f1_n == op_t_last) t_done <= 1'b1;
       if (f1_n == OP_LAST) ops_done <= 1'b1;
     end
   end
@@ -793,124 +902,29 @@ module ids_dbf
   // ==========================================================================
   // Row segments
   // ==========================================================================
-  logic [       4:0] emit_rows;
-  logic [       4:0] luma_rows;
-  logic              emit_last_row;
-  logic              seg_plane;
-  logic [      11:0] seg_y;
-  logic [MB_X_W-1:0] seg_mb_x;
-  blk_t              seg_data;
-  logic              seg_last;
-
-  assign luma_rows = lt_last_row ? 5'd16 : 5'd13;
-  assign emit_rows = (emit == EM_TOP) ? 5'd4 : (lt_last_row ? 5'd24 : 5'd20);
-  assign emit_last_row = (emit_row == emit_rows - 5'd1);
-  assign emit_push     = emit_ready && ((emit == EM_TOP) || ((emit == EM_LEFT) &&
-      ((state == S_FLUSH) || (emit_row < luma_rows) || chroma_final)));
-  assign flush_done = (state == S_FLUSH) && emit_push && emit_last_row;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      emit     <= EM_DONE;
-      emit_row <= '0;
-    end else if (start_mb) begin
-      emit     <= EM_WAIT;
-      emit_row <= '0;
-    end else if (mb_done && cur.last) begin
-      emit     <= EM_LEFT;
-      emit_row <= '0;
-    end else begin
-      case (emit)
-        EM_WAIT: begin
-          if (state == S_RUN && !lt_valid) emit <= EM_TOP_WAIT;
-          else if (state == S_RUN && luma_final) emit <= EM_LEFT;
-        end
-        EM_LEFT: begin
-          if (emit_push) begin
-            emit_row <= emit_last_row ? '0 : emit_row + 5'd1;
-            if (emit_last_row) emit <= (state == S_FLUSH) ? EM_DONE : EM_TOP_WAIT;
-          end
-        end
-        // The rows above are final once the last top edge op is written
-        EM_TOP_WAIT: begin
-          if (t_done) emit <= (cur.mb_y != '0) ? EM_TOP : EM_DONE;
-        end
-        EM_TOP: begin
-          if (emit_push) begin
-            emit_row <= emit_last_row ? '0 : emit_row + 5'd1;
-            if (emit_last_row) emit <= EM_DONE;
-          end
-        end
-        default: emit <= emit;
-      endcase
-    end
-  end
-
-  // Segment contents, NV12 chroma with Cb first
-  always_comb begin
-    logic [4:0] row;
-    row      = '0;
-    seg_data = '0;
-    seg_last = (state == S_FLUSH) && emit_last_row;
-    if (emit == EM_TOP) begin
-      seg_mb_x = cur.mb_x;
-      if (emit_row < 5'd3) begin
-        seg_plane = PLANE_LUMA;
-        seg_y     = 12'({cur.mb_y - 1'b1, 4'd13}) + 12'(emit_row);
-        for (int k = 0; k < 16; k++) seg_data[k] = top_blk[k/4][4*(1+int'(emit_row))+k%4];
-      end else begin
-        seg_plane = PLANE_CHROMA;
-        seg_y     = 12'({cur.mb_y - 1'b1, 3'd7});
-        for (int k = 0; k < 8; k++) begin
-          seg_data[2*k]   = top_blk[4+k/4][12+k%4];
-          seg_data[2*k+1] = top_blk[6+k/4][12+k%4];
-        end
-      end
-    end else begin
-      seg_mb_x = lt_mb_x;
-      if (emit_row < luma_rows) begin
-        row       = emit_row;
-        seg_plane = PLANE_LUMA;
-        seg_y     = 12'({lt_mb_y, 4'd0}) + 12'(row);
-        for (int k = 0; k < 16; k++) begin
-          seg_data[k] = left_blk[luma_blk(2'(k/4), row[3:2])][{row[1:0], 2'(k%4)}];
-        end
-      end else begin
-        row       = emit_row - luma_rows;
-        seg_plane = PLANE_CHROMA;
-        seg_y     = 12'({lt_mb_y, 3'd0}) + 12'(row);
-        for (int k = 0; k < 8; k++) begin
-          seg_data[2*k]   = left_blk[16+2*row[2]+k/4][{row[1:0], 2'(k%4)}];
-          seg_data[2*k+1] = left_blk[20+2*row[2]+k/4][{row[1:0], 2'(k%4)}];
-        end
-      end
-    end
-  end
-
-  logic [SEG_W-1:0] pix_data;
-  logic             pix_plane;
-
-  // The push waits for room, so the fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [      1:0] pix_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ids_fifo #(
-      .WIDTH(SEG_W),
-      .DEPTH(2)
-  ) u_pix_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (emit_push),
-      .in_ready (emit_ready),
-      .in_data  ({seg_plane, seg_mb_x, seg_y, seg_data, seg_last}),
-      .out_valid(pix.valid),
-      .out_ready(pix.ready),
-      .out_data (pix_data),
-      .count    (pix_count)
+  ids_dbf_emit u_emit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mb_start     (start_mb),
+      .flush_start  (pair_end),
+      .running      (state == S_RUN),
+      .flushing     (state == S_FLUSH),
+      .mbaff        (mbaff),
+      .left_here    (left_here),
+      .left_final   (left_final),
+      .left_field   (left_field),
+      .left_last_row(lt_last_row),
+      .left_mb_x    (lt_mb_x),
+      .left_y0      (lt_y0),
+      .top_here     (top_here),
+      .top_done     (t_done),
+      .cur_mb_x     (cur.mb_x),
+      .cur_y0       (cur_y0),
+      .left_blk     (left_blk),
+      .top_blk      (top_blk),
+      .done         (emit_done),
+      .flush_done   (flush_done),
+      .pix          (pix)
   );
-
-  assign {pix_plane, pix.mb_x, pix.y, pix.data, pix.last} = pix_data;
-  assign pix.plane = plane_e'(pix_plane);
 
 endmodule

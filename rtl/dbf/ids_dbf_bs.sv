@@ -1,21 +1,28 @@
 // ============================================================================
-// ids_dbf_bs.sv : boundary strength of one 4-line edge segment
+// ids_dbf_bs.sv : boundary strength of the lines of one edge step
 // ============================================================================
 
+// Motion is compared once per step, because only a left edge between frame
+// and field pairs has lines of different blocks, and there mixedModeEdgeFlag
+// decides without motion.
 module ids_dbf_bs
   import ids_pkg::*;
-(
-    input  logic                         mb_edge,
-    input  logic                         field,
-    input  logic                         p_intra,
-    input  logic                         p_coded,
-    input  ref_id_t [1:0]                p_ref,
-    input  logic    [1:0][1:0][MV_W-1:0] p_mv,
-    input  logic                         q_intra,
-    input  logic                         q_coded,
-    input  ref_id_t [1:0]                q_ref,
-    input  logic    [1:0][1:0][MV_W-1:0] q_mv,
-    output logic    [2:0]                bs
+#(
+    parameter int unsigned LINES = 4
+) (
+    input  logic                               mb_edge,
+    input  logic                               bs4_allowed,
+    input  logic                               mixed,
+    input  logic                               field,
+    input  logic                               p_intra,
+    input  logic    [LINES-1:0]                p_coded,
+    input  ref_id_t [      1:0]                p_ref,
+    input  logic    [      1:0][1:0][MV_W-1:0] p_mv,
+    input  logic                               q_intra,
+    input  logic    [LINES-1:0]                q_coded,
+    input  ref_id_t [      1:0]                q_ref,
+    input  logic    [      1:0][1:0][MV_W-1:0] q_mv,
+    output logic    [LINES-1:0][2:0]           bs
 );
 
   // ==========================================================================
@@ -91,11 +98,14 @@ module ids_dbf_bs
   // ==========================================================================
   // Strength
   // ==========================================================================
+  // bS 4 needs a vertical edge or frame macroblocks on both sides
   always_comb begin
-    if (p_intra || q_intra) bs = mb_edge ? 3'd4 : 3'd3;
-    else if (p_coded || q_coded) bs = 3'd2;
-    else if (motion) bs = 3'd1;
-    else bs = 3'd0;
+    for (int k = 0; k < LINES; k++) begin
+      if (p_intra || q_intra) bs[k] = (mb_edge && bs4_allowed) ? 3'd4 : 3'd3;
+      else if (p_coded[k] || q_coded[k]) bs[k] = 3'd2;
+      else if (mixed || motion) bs[k] = 3'd1;
+      else bs[k] = 3'd0;
+    end
   end
 
 endmodule

@@ -13,11 +13,14 @@ module tb_dbf
     input  logic [       MB_Y_W:0] pic_height_mbs,
     input  logic [            4:0] pic_cb_offset,
     input  logic [            4:0] pic_cr_offset,
+    input  logic                   pic_mbaff,
     input  logic                   info_valid,
     output logic                   info_ready,
     input  logic [  MB_ADDR_W-1:0] info_mb_addr,
     input  logic [     MB_X_W-1:0] info_mb_x,
     input  logic [     MB_Y_W-1:0] info_mb_y,
+    input  logic                   info_field,
+    input  logic                   info_bottom,
     input  logic                   info_intra,
     input  logic                   info_transform_8x8,
     input  logic [            5:0] info_qp_y,
@@ -53,7 +56,8 @@ module tb_dbf
     pic.params                               = '0;
     pic.params.width_mbs                     = pic_width_mbs;
     pic.params.height_mbs                    = pic_height_mbs;
-    pic.params.frame_mbs_only                = 1'b1;
+    pic.params.frame_mbs_only                = !pic_mbaff;
+    pic.params.mbaff                         = pic_mbaff;
     pic.params.chroma_qp_index_offset        = pic_cb_offset;
     pic.params.second_chroma_qp_index_offset = pic_cr_offset;
   end
@@ -69,6 +73,8 @@ module tb_dbf
     info.info.mb_addr                = info_mb_addr;
     info.info.mb_x                   = info_mb_x;
     info.info.mb_y                   = info_mb_y;
+    info.info.field                  = info_field;
+    info.info.bottom                 = info_bottom;
     info.info.intra                  = info_intra;
     info.info.transform_8x8          = info_transform_8x8;
     info.info.qp_y                   = info_qp_y;

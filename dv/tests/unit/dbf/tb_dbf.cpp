@@ -62,6 +62,8 @@ struct Ref {
 struct MbPar {
     int      addr = 0, x = 0, y = 0;
     bool     intra = false, t8 = false, last = false;
+    bool     field = false, bottom = false;
+    uint8_t  rec[24][16] = {};         // unfiltered blocks in the port's order
     int      qp = 0, slice = 0, idc = 0, off_a = 0, off_b = 0;
     uint16_t nz = 0;
     Ref      ref[2][4];
@@ -70,6 +72,7 @@ struct MbPar {
 
 struct Picture {
     int                  w = 0, h = 0, cb_off = 0, cr_off = 0;
+    bool                 mbaff = false;
     std::vector<MbPar>   mbs;
     std::vector<uint8_t> plane[3];   // unfiltered
     std::vector<uint8_t> out[3];     // filtered
@@ -273,12 +276,264 @@ void make_picture(Picture &pic, int w, int h) {
         }
     }
     pic.mbs.back().last = true;
+    for (MbPar &m : pic.mbs)
+        for (int blk = 0; blk < 24; ++blk) {
+            int c  = blk < 16 ? 0 : blk < 20 ? 1 : 2;
+            int n  = c ? 8 : 16;
+            int bx = c ? (blk & 1) : ((blk >> 2) & 1) * 2 + (blk & 1);
+            int by = c ? ((blk >> 1) & 1) : ((blk >> 3) & 1) * 2 + ((blk >> 1) & 1);
+            for (int k = 0; k < 16; ++k) m.rec[blk][k] = pic.at(pic.plane, c, m.x * n + bx * 4 + k % 4, m.y * n + by * 4 + k / 4);
+        }
     deblock(pic);
     for (int c = 0; c < 3; ++c)
         for (size_t k = 0; k < pic.out[c].size(); ++k) {
             g_changed += pic.out[c][k] != pic.plane[c][k];
             ++g_samples;
         }
+}
+
+// ============================================================================
+// Reference model traces
+// ============================================================================
+// Pictures of an x264 stream as the reference model decoded them: the
+// deblocking parameters of every macroblock, its samples before deblocking
+// and the picture after it. A field macroblock of an MBAFF frame refers to
+// the field of parity (ref_idx & 1) ^ bottom of frame RefPicList[ref_idx / 2].
+struct TraceSlice {
+    int              idc = 0, alpha = 0, beta = 0;
+    std::vector<int> slots[2];
+};
+
+struct TraceMb {
+    int  slice = 0, qp = 0, qpcb = 0, qpcr = 0;
+    bool intra = false, pcm = false, t8 = false, field = false;
+    uint16_t nz = 0;
+    int  ref_idx[2][16] = {}, mv[2][16][2] = {};
+};
+
+struct TraceStats {
+    long pictures = 0, mbs = 0, field_mbs = 0, frame_mbs = 0, mixed_left = 0, frame_under_field = 0,
+         field_under_frame = 0, parity_edges = 0, idc2_pair_edges = 0;
+};
+
+int chroma_offset_of(const std::vector<TraceMb> &mbs, bool cr) {
+    for (int off = -12; off <= 12; ++off) {
+        bool ok = true;
+        for (const TraceMb &m : mbs)
+            if (!m.pcm) ok &= chroma_qp(m.qp, off) == (cr ? m.qpcr : m.qpcb);
+        if (ok) return off;
+    }
+    return 99;
+}
+
+// Two blocks of one field macroblock whose single references name one frame
+// with different parities and whose vectors are close: bS 1 only because the
+// parity differs.
+bool parity_decided(const MbPar &m, int pb, int qb) {
+    if (m.intra || coded(m, pb) || coded(m, qb)) return false;
+    int np = 0, nq = 0, lp = 0, lq = 0;
+    for (int l = 0; l < 2; ++l) {
+        if (m.ref[l][pb / 4].used) ++np, lp = l;
+        if (m.ref[l][qb / 4].used) ++nq, lq = l;
+    }
+    if (np != 1 || nq != 1) return false;
+    const Ref &a = m.ref[lp][pb / 4], &b = m.ref[lq][qb / 4];
+    return a.slot == b.slot && a.parity != b.parity && std::abs(m.mv[lp][pb][0] - m.mv[lq][qb][0]) < 4 &&
+           std::abs(m.mv[lp][pb][1] - m.mv[lq][qb][1]) < 2;
+}
+
+bool read_trace(const char *path, int w, int h, std::vector<std::unique_ptr<Picture>> &pics, TraceStats &st) {
+    FILE *f = std::fopen(path, "r");
+    if (!f) {
+        std::printf("ERROR: cannot open %s\n", path);
+        return false;
+    }
+    std::map<int, TraceSlice> slices;
+    std::vector<TraceMb>      mbs(size_t(w) * h);
+    std::vector<int>          seen(size_t(w) * h, 0);
+    auto                      pic = std::make_unique<Picture>();
+    int                       last_slice = -1;
+    bool                      ok = true;
+    char                      line[65536];
+
+    auto new_picture = [&]() {
+        pic        = std::make_unique<Picture>();
+        pic->w     = w;
+        pic->h     = h;
+        for (int c = 0; c < 3; ++c) {
+            pic->plane[c].assign(size_t(pic->stride(c)) * (c ? h * 8 : h * 16), 0);
+            pic->out[c] = pic->plane[c];
+        }
+        pic->mbs.assign(size_t(w) * h, MbPar());
+        std::fill(seen.begin(), seen.end(), 0);
+        slices.clear();
+    };
+    // Sample position of row r, column x of plane c of macroblock addr
+    auto place = [&](int addr, int c, int blk, int k, int &x, int &y) {
+        const MbPar &m = pic->mbs[addr];
+        int bx = c ? (blk & 1) : ((blk >> 2) & 1) * 2 + (blk & 1);
+        int by = c ? ((blk >> 1) & 1) : ((blk >> 3) & 1) * 2 + ((blk >> 1) & 1);
+        int n = c ? 8 : 16, r = by * 4 + k / 4;
+        x = m.x * n + bx * 4 + k % 4;
+        if (!pic->mbaff) y = m.y * n + r;
+        else if (m.field) y = (m.y >> 1) * 2 * n + m.bottom + 2 * r;
+        else y = (m.y >> 1) * 2 * n + (m.bottom ? n : 0) + r;
+    };
+    new_picture();
+
+    while (ok && std::fgets(line, sizeof line, f)) {
+        int  a = 0, b = 0, c = 0, n = 0;
+        char word[64];
+        if (std::sscanf(line, "SLICE %d", &a) == 1) {
+            TraceSlice sl;
+            const char *d = std::strstr(line, " disable_deblocking=");
+            ok &= d && std::sscanf(d, " disable_deblocking=%d alpha_offset=%d beta_offset=%d", &sl.idc, &sl.alpha,
+                                   &sl.beta) == 3;
+            slices[a]  = sl;
+            last_slice = a;
+        } else if (std::sscanf(line, "MBAFF first_addr=%d", &a) == 1) {
+            pic->mbaff = true;
+        } else if (std::sscanf(line, "REFLIST list=%d idx=%d slot=%d", &a, &b, &c) == 3) {
+            auto &v = slices[last_slice].slots[a];
+            if (int(v.size()) <= b) v.resize(b + 1, -1);
+            v[b] = c;
+        } else if (std::sscanf(line, "MB %d slice=%d type=%63s", &a, &b, word) == 3) {
+            TraceMb &m = mbs[a];
+            m          = TraceMb();
+            m.slice    = b;
+            m.intra    = word[0] == 'I';
+            m.pcm      = !std::strcmp(word, "I_PCM");
+            const char *t = std::strstr(line, " t8x8=");
+            ok &= t && std::sscanf(t, " t8x8=%d", &c) == 1;
+            m.t8 = c;
+            seen[a] |= 1;
+        } else if (std::sscanf(line, "MBS %d qpy=%d qpcb=%d qpcr=%d", &a, &b, &c, &n) == 4) {
+            TraceMb &m = mbs[a];
+            m.qp       = b;
+            m.qpcb     = c;
+            m.qpcr     = n;
+            for (int l = 0; l < 2; ++l) {
+                char key[8];
+                std::snprintf(key, sizeof key, " l%d=", l);
+                const char *p = std::strstr(line, key);
+                if (p) p += 4;
+                for (int k = 0; k < 16; ++k) {
+                    m.ref_idx[l][k] = -1;
+                    if (!p) continue;
+                    int used = 0;
+                    ok &= std::sscanf(p, "%d:%d:%d%n", &m.ref_idx[l][k], &m.mv[l][k][0], &m.mv[l][k][1], &used) == 3;
+                    p += used;
+                    if (*p == ',') ++p;
+                }
+            }
+            seen[a] |= 2;
+        } else if (std::sscanf(line, "PAIR %d field=%d", &a, &b) == 2) {
+            mbs[a].field = b;
+        } else if (std::sscanf(line, "COEF %d %63s %d", &a, word, &b) == 3) {
+            bool luma4 = !std::strcmp(word, "luma4x4"), luma8 = !std::strcmp(word, "luma8x8");
+            if (!luma4 && !luma8) continue;
+            const char *p = line;
+            for (int k = 0; k < 4; ++k) p = std::strchr(p, ' ') + 1;
+            bool any = false;
+            for (int k = 0; k < (luma8 ? 64 : 16); ++k) {
+                int v = 0, used = 0;
+                ok &= std::sscanf(p, "%d%n", &v, &used) == 1;
+                p += used;
+                any |= v != 0;
+            }
+            if (any) mbs[a].nz |= uint16_t(luma8 ? (15u << (4 * b)) : (1u << b));
+        } else if (std::sscanf(line, "REC %d %d %d", &a, &b, &c) == 3 ||
+                   std::sscanf(line, "DBF %d %d %d", &a, &b, &c) == 3) {
+            bool rec = line[0] == 'R';
+            MbPar &m = pic->mbs[a];
+            if (rec && b == 0 && c == 0) {
+                // First sample line of the macroblock: its parameters are complete
+                const TraceMb &t = mbs[a];
+                ok &= seen[a] == 3 && slices.count(t.slice);
+                if (!ok) {
+                    std::printf("ERROR: %s: macroblock %d has no complete record\n", path, a);
+                    break;
+                }
+                const TraceSlice &sl = slices[t.slice];
+                m.addr   = a;
+                m.field  = pic->mbaff && t.field;
+                m.bottom = pic->mbaff && (a & 1);
+                m.x      = pic->mbaff ? (a / 2) % w : a % w;
+                m.y      = pic->mbaff ? 2 * ((a / 2) / w) + (a & 1) : a / w;
+                m.intra  = t.intra;
+                m.t8     = t.t8;
+                m.qp     = t.pcm ? 0 : t.qp;
+                m.slice  = t.slice;
+                m.idc    = sl.idc;
+                m.off_a  = 2 * sl.alpha;
+                m.off_b  = 2 * sl.beta;
+                m.nz     = t.intra ? 0xffff : t.nz;
+                m.last   = a == w * h - 1;
+                for (int l = 0; l < 2; ++l) {
+                    for (int q = 0; q < 4; ++q) {
+                        int r = t.ref_idx[l][4 * q];
+                        int i = m.field ? r >> 1 : r;
+                        m.ref[l][q].used   = r >= 0;
+                        m.ref[l][q].slot   = (r >= 0 && i < int(sl.slots[l].size())) ? sl.slots[l][i] : 0;
+                        m.ref[l][q].parity = m.field && r >= 0 ? ((r & 1) ^ int(m.bottom)) : 0;
+                        ok &= r < 0 || (i < int(sl.slots[l].size()) && sl.slots[l][i] >= 0);
+                    }
+                    for (int k = 0; k < 16; ++k) {
+                        m.mv[l][k][0] = t.mv[l][k][0];
+                        m.mv[l][k][1] = t.mv[l][k][1];
+                    }
+                }
+            }
+            const char *p = line;
+            for (int k = 0; k < 4; ++k) p = std::strchr(p, ' ') + 1;
+            for (int k = 0; k < 16; ++k) {
+                int v = 0, used = 0, x = 0, y = 0;
+                ok &= std::sscanf(p, "%d%n", &v, &used) == 1;
+                p += used;
+                place(a, b, c, k, x, y);
+                if (rec) {
+                    m.rec[b ? 12 + 4 * b + c : c][k] = uint8_t(v);
+                    pic->at(pic->plane, b, x, y)    = uint8_t(v);
+                } else {
+                    pic->at(pic->out, b, x, y) = uint8_t(v);
+                }
+            }
+        } else if (std::strncmp(line, "PIC ", 4) == 0) {
+            pic->cb_off = chroma_offset_of(mbs, false);
+            pic->cr_off = chroma_offset_of(mbs, true);
+            ok &= pic->cb_off != 99 && pic->cr_off != 99;
+            // Edge statistics
+            for (const MbPar &m : pic->mbs) {
+                ++st.mbs;
+                (m.field ? st.field_mbs : st.frame_mbs) += 1;
+                if (!pic->mbaff || m.bottom) continue;
+                const MbPar *left  = m.x > 0 ? &pic->mbs[m.addr - 2] : nullptr;
+                const MbPar *above = m.y > 0 ? &pic->mbs[m.addr - 2 * w + 1] : nullptr;
+                if (left && left->field != m.field) ++st.mixed_left;
+                if (above && above->field && !m.field) ++st.frame_under_field;
+                if (above && !above->field && m.field) ++st.field_under_frame;
+                if (m.idc == 2 && ((left && left->slice != m.slice) || (above && above->slice != m.slice)))
+                    ++st.idc2_pair_edges;
+            }
+            for (const MbPar &m : pic->mbs) {
+                if (!m.field) continue;
+                for (int e = 1; e < 4; ++e)
+                    for (int k = 0; k < 4; ++k) {
+                        st.parity_edges += parity_decided(m, blk_of(e - 1, k), blk_of(e, k));
+                        st.parity_edges += parity_decided(m, blk_of(k, e - 1), blk_of(k, e));
+                    }
+            }
+            ++st.pictures;
+            pics.push_back(std::move(pic));
+            new_picture();
+        } else if (std::strncmp(line, "CONCEAL", 7) == 0 || std::strncmp(line, "ERR", 3) == 0) {
+            std::printf("ERROR: %s: concealed or damaged macroblocks are not expected\n", path);
+            ok = false;
+        }
+    }
+    std::fclose(f);
+    if (!ok) std::printf("ERROR: %s: unreadable trace line: %s", path, line);
+    return ok && !pics.empty();
 }
 
 // ============================================================================
@@ -309,6 +564,7 @@ struct Bench {
         top->pic_height_mbs = p.h;
         top->pic_cb_offset  = p.cb_off & 31;
         top->pic_cr_offset  = p.cr_off & 31;
+        top->pic_mbaff      = p.mbaff;
         for (int mb_y = 0; mb_y < p.h; ++mb_y)
             for (int mb_x = 0; mb_x < p.w; ++mb_x) {
                 for (int r = 0; r < 16; ++r)
@@ -335,6 +591,8 @@ struct Bench {
         top->info_mb_addr         = m->addr;
         top->info_mb_x            = m->x;
         top->info_mb_y            = m->y;
+        top->info_field           = m->field;
+        top->info_bottom          = m->bottom;
         top->info_intra           = m->intra;
         top->info_transform_8x8   = m->t8;
         top->info_qp_y            = m->qp;
@@ -363,19 +621,14 @@ struct Bench {
     }
 
     void drive_recon() {
-        const MbPar *m   = recon_q.front().first;
-        int          blk = recon_q.front().second;
-        int          c   = blk < 16 ? 0 : blk < 20 ? 1 : 2;
-        int          n   = c ? 8 : 16;
-        int          bx  = c ? (blk & 1) : ((blk >> 2) & 1) * 2 + (blk & 1);
-        int          by  = c ? ((blk >> 1) & 1) : ((blk >> 3) & 1) * 2 + ((blk >> 1) & 1);
+        const MbPar *m     = recon_q.front().first;
+        int          blk   = recon_q.front().second;
         top->recon_valid   = 1;
         top->recon_mb_addr = m->addr;
         top->recon_blk     = blk;
         for (int w = 0; w < 4; ++w) {
             uint32_t v = 0;
-            for (int k = 0; k < 4; ++k)
-                v |= uint32_t(pic->at(pic->plane, c, m->x * n + bx * 4 + k, m->y * n + by * 4 + w)) << (8 * k);
+            for (int k = 0; k < 4; ++k) v |= uint32_t(m->rec[blk][4 * w + k]) << (8 * k);
             top->recon_pix[w] = v;
         }
     }
@@ -460,28 +713,56 @@ int main(int argc, char **argv) {
     ctx->commandArgs(argc, argv);
     ctx->assertOn(true);
 
-    int small = 0;
-    for (int k = 1; k < argc; ++k)
+    int         small = 0, trace_w = 0, trace_h = 0;
+    const char *trace = nullptr;
+    for (int k = 1; k < argc; ++k) {
         if (!std::strcmp(argv[k], "+small")) small = 1;
+        if (!std::strncmp(argv[k], "+trace=", 7)) trace = argv[k] + 7;
+        if (!std::strncmp(argv[k], "+width=", 7)) trace_w = std::atoi(argv[k] + 7);
+        if (!std::strncmp(argv[k], "+height=", 8)) trace_h = std::atoi(argv[k] + 8);
+    }
     rng.seed(small ? 0x5d1 : 0x6e3);
     int max_w = small ? 16 : 256;
 
     std::vector<std::unique_ptr<Picture>> pics;
-    int sizes[][2] = {{4, 3}, {1, 1}, {1, 4}, {5, 1}, {2, 2}, {max_w, 2}, {7, 5}, {small ? 16 : 45, 3}, {3, 6}};
-    for (auto &sz : sizes) {
-        auto p = std::make_unique<Picture>();
-        make_picture(*p, sz[0], sz[1]);
-        pics.push_back(std::move(p));
+    int                                   missing = 0;
+    TraceStats                            st;
+    if (trace) {
+        if (trace_w <= 0 || trace_h <= 0 || trace_w > max_w || !read_trace(trace, trace_w, trace_h, pics, st)) {
+            std::printf("ERROR: no pictures from trace %s\n", trace);
+            std::printf("FAIL\n");
+            return 1;
+        }
+        // The bench's frame model must read the same parameters the
+        // reference model used
+        for (auto &pp : pics) {
+            if (pp->mbaff) continue;
+            Picture copy = *pp;
+            deblock(copy);
+            for (int c = 0; c < 3; ++c) missing += copy.out[c] != pp->out[c];
+        }
+        if (missing) std::printf("ERROR: the bench frame model disagrees with the trace\n");
+        std::printf("trace: %ld pictures, %ld MBs (%ld field, %ld frame), pairs beside the other kind %ld, "
+                    "frame under field %ld, field under frame %ld, idc 2 pair edges %ld, parity-decided edges %ld\n",
+                    st.pictures, st.mbs, st.field_mbs, st.frame_mbs, st.mixed_left, st.frame_under_field,
+                    st.field_under_frame, st.idc2_pair_edges, st.parity_edges);
+    } else {
+        int sizes[][2] = {{4, 3}, {1, 1}, {1, 4}, {5, 1}, {2, 2}, {max_w, 2}, {7, 5}, {small ? 16 : 45, 3}, {3, 6}};
+        for (auto &sz : sizes) {
+            auto p = std::make_unique<Picture>();
+            make_picture(*p, sz[0], sz[1]);
+            pics.push_back(std::move(p));
+        }
+        std::printf("luma bS drawn: %ld %ld %ld %ld %ld\n", g_bs_hits[0], g_bs_hits[1], g_bs_hits[2], g_bs_hits[3],
+                    g_bs_hits[4]);
+        std::printf("samples changed by the filter: %ld of %ld\n", g_changed, g_samples);
+        missing = g_changed * 10 < g_samples;
+        for (long h : g_bs_hits) missing += h == 0;
+        if (missing) std::printf("ERROR: a boundary strength was never drawn\n");
     }
-    std::printf("luma bS drawn: %ld %ld %ld %ld %ld\n", g_bs_hits[0], g_bs_hits[1], g_bs_hits[2], g_bs_hits[3],
-                g_bs_hits[4]);
-    std::printf("samples changed by the filter: %ld of %ld\n", g_changed, g_samples);
-    int missing = g_changed * 10 < g_samples;
-    for (long h : g_bs_hits) missing += h == 0;
 
     Bench bench(ctx.get());
     bench.errors = missing;
-    if (missing) std::printf("ERROR: a boundary strength was never drawn\n");
 
     // Traffic cut by a reset part-way through a picture
     bench.reset(4);
@@ -511,6 +792,7 @@ int main(int argc, char **argv) {
     bench.top->final();
     std::printf("tb_dbf %s: %zu pictures, %ld segments, %llu cycles, %d errors\n", small ? "small" : "large",
                 pics.size(), total, (unsigned long long)bench.cycles, bench.errors);
+    if (trace) std::printf("reference trace: %zu pictures, %d errors\n", pics.size(), bench.errors);
     if (bench.errors || ctx->gotError()) {
         std::printf("FAIL\n");
         return 1;

@@ -8,13 +8,19 @@ DBF_SOURCES := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_dbfinfo_if.sv \
                rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
                $(shell cat rtl/dbf/dbf.f) dv/checkers/ids_dbf_chk.sv \
                $(DBF_TB_DIR)/tb_dbf.sv
+DBF_MODEL   := $(BUILD)/streamgen/model/ids_model
+DBF_SG      := $(BUILD)/streamgen/ids_streamgen
 
 .PHONY: test-dbf test-dbf-large test-dbf-small
 
 test-dbf: test-dbf-large test-dbf-small
 
-test-dbf-large test-dbf-small: test-dbf-%: $(BUILD)/unit/dbf_%/Vtb_dbf
+# Random pictures against the bench's own frame model, then MBAFF and
+# progressive pictures of x264 streams against the reference model's trace
+test-dbf-large test-dbf-small: test-dbf-%: $(BUILD)/unit/dbf_%/Vtb_dbf $(DBF_MODEL) $(DBF_SG)
 	$(BUILD)/unit/dbf_$*/Vtb_dbf $(if $(filter small,$*),+small)
+	bash $(DBF_TB_DIR)/trace_test.sh $(BUILD)/unit/dbf_$*/Vtb_dbf $(DBF_MODEL) $(DBF_SG) \
+	  $(BUILD)/unit/dbf_$*/trace $(if $(filter small,$*),+small)
 
 $(BUILD)/unit/dbf_%/Vtb_dbf: $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
 	@mkdir -p $(dir $@)

@@ -1,0 +1,74 @@
+#!/bin/bash
+# ============================================================================
+# trace_test.sh : ids_dbf against reference model traces of x264 streams
+# ============================================================================
+# Usage: trace_test.sh TB_BINARY MODEL STREAMGEN WORK_DIR [+small]
+set -u
+tb=$1
+model=$2
+sg=$3
+work=$4
+build=${5:-}
+root=$(cd "$(dirname "$0")/../../../.." && pwd)
+edits=$root/dv/tests/cases/streamgen
+mkdir -p "$work"
+for tool in ffmpeg "$model" "$sg"; do
+  command -v "$tool" >/dev/null || { echo "trace_test: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
+done
+
+# name | lavfi source | width x height in macroblocks | frames | x264 options | edit file | required counts
+# The required counts name trace statistics that must not be zero.
+# Interleaving two frames into one makes moving areas look interlaced, so
+# x264 codes them as field pairs beside frame pairs of the still background.
+mix="testsrc2=size=160x96:rate=50[a];testsrc=size=64x96:rate=50,scroll=h=0.05:v=0.03[b];[a][b]overlay=48:0"
+cases=(
+  "mbaff_cavlc_p|$mix,tinterlace=interleave_top|10x6|8|-coder 0 -qp 26 -bf 0 -refs 3 -x264-params interlaced=1||field frame beside under_frame parity"
+  "mbaff_cabac_b|$mix,tinterlace=interleave_top|10x6|10|-coder 1 -qp 30 -bf 2 -refs 3 -x264-params interlaced=1:b-adapt=0||field frame beside under_frame"
+  "mbaff_life_cabac|life=s=128x64:mold=10:r=50:ratio=0.5:seed=7,tinterlace=interleave_top|8x4|8|-coder 1 -qp 28 -bf 1 -refs 3 -x264-params interlaced=1:b-adapt=0||field frame beside under_field under_frame"
+  "mbaff_idc2_cabac|$mix,tinterlace=interleave_top|10x6|8|-coder 1 -qp 32 -bf 2 -refs 3 -x264-params interlaced=1:slices=3:b-adapt=0|deblock2|field beside idc2"
+  "mbaff_modes_cavlc|life=s=128x128:mold=10:r=50:ratio=0.5:seed=7,tinterlace=interleave_top|8x8|8|-coder 0 -qp 34 -bf 1 -refs 2 -x264-params interlaced=1:slices=4:b-adapt=0|deblock_slices|field idc2"
+  "progressive_cabac_b|testsrc2=size=176x144|11x9|6|-coder 1 -qp 28 -bf 2 -refs 2 -x264-params b-adapt=0:slices=2||"
+)
+
+declare -A stat_key=([field]=field [frame]=frame [beside]="other kind" [under_field]="frame under field" [under_frame]="field under frame"
+  [idc2]="idc 2 pair edges" [parity]="parity-decided edges")
+
+pass=0
+fail=0
+for c in "${cases[@]}"; do
+  IFS='|' read -r name src size frames opts edit required <<< "$c"
+  s=$work/$name
+  w=${size%x*}
+  h=${size#*x}
+  raw=$s.264
+  [ -n "$edit" ] && raw=$s.x264.264
+  # shellcheck disable=SC2086
+  if ! ffmpeg -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$raw" ||
+     { [ -n "$edit" ] && ! "$sg" rewrite "$edits/$edit.edits" "$raw" "$s.264"; } ||
+     ! "$model" --trace "$s.trace" "$s.264" "$s.yuv" 2> "$s.model.log"; then
+    echo "FAIL $name (stream or trace)"
+    fail=$((fail + 1))
+    continue
+  fi
+  if ! "$tb" $build +trace="$s.trace" +width="$w" +height="$h" > "$s.log" 2>&1; then
+    echo "FAIL $name (see $s.log)"
+    grep -m 5 ERROR "$s.log"
+    fail=$((fail + 1))
+    continue
+  fi
+  stats=$(grep '^trace:' "$s.log")
+  missing=""
+  for r in $required; do
+    n=$(sed -n "s/.*[ (]\([0-9]*\) ${stat_key[$r]}.*/\1/p; s/.*${stat_key[$r]} \([0-9]*\).*/\1/p" <<< "$stats" | head -1)
+    [ -z "$n" ] || [ "$n" -eq 0 ] && missing="$missing $r"
+  done
+  if [ -n "$missing" ]; then
+    echo "FAIL $name (no case of:$missing) $stats"
+    fail=$((fail + 1))
+  else
+    echo "PASS $name: $stats"
+    pass=$((pass + 1))
+  fi
+done
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]

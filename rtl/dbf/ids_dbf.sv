@@ -210,6 +210,8 @@ module ids_dbf
   logic                     ops_issued;
   logic                     left_done;
   logic                     left_here;
+  logic                     ls_here;
+  logic      [         1:0] left_half;
   logic                     left_final;
   logic                     top_here;
   logic                     has_top;
@@ -242,17 +244,23 @@ module ids_dbf
   assign left_field = left_par[0].field;
   assign above_field = mbaff && (pair_row != '0) && top_par[0].field;
   assign last_row_y = pic.params.height_mbs - 9'd1;
-  assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot];
+  // The next macroblock starts in the cycle the current one completes
+  assign start_mb = ((state == S_IDLE) || (mb_done && !cur.last)) && rx_info_valid &&
+      slot_full[rd_slot];
   assign new_pair = start_mb && !rx_bottom;
   assign pair_end = mb_done && cur.last;
-  assign mb_done = (state == S_RUN) && ops_done && emit_done && (ls_written || !left_here);
+  assign mb_done = (state == S_RUN) && ops_done && emit_done && (ls_written || !ls_here);
   assign lt_last_row = ({1'b0, lt_mb_y} == last_row_y);
   assign lt_y0 = mbaff ? 12'({lt_mb_y >> 1, 5'd0}) : 12'({lt_mb_y, 4'd0});
   assign cur_y0 = mbaff ? 12'({cur.mb_y >> 1, 5'd0}) : 12'({cur.mb_y, 4'd0});
 
-  // The left pair is sent and stored by the bottom macroblock, or by the top
-  // one when the pair starts a row and the left pair ended the row above.
-  assign left_here = lt_valid && (!mbaff || ((cur.mb_x == '0) ? !cur.bottom : cur.bottom));
+  // The left pair is stored by the bottom macroblock, or by the top one when
+  // the pair starts a row and the left pair ended the row above. Beside a
+  // frame pair each macroblock sends the half of the left pair it filtered.
+  assign ls_here = lt_valid && (!mbaff || ((cur.mb_x == '0) ? !cur.bottom : cur.bottom));
+  assign left_here = ls_here || (lt_valid && mbaff && cur.mb_x != '0 && !cur.field);
+  assign left_half = (!mbaff || state == S_FLUSH || cur.mb_x == '0 || cur.field) ? 2'd0 :
+      (cur.bottom ? 2'd2 : 2'd1);
   assign left_final = (cur.mb_x == '0) || left_done;
   assign top_here = mbaff ? (cur.bottom && pair_row != '0) : (cur.mb_y != '0);
   assign has_top = cur_field ? (pair_row != '0) : (cur_bottom || pair_row != '0);
@@ -271,16 +279,10 @@ module ids_dbf
       run_second <= run_first;
       case (state)
         S_IDLE: begin
-          if (start_mb) begin
-            state         <= S_RUN;
-            first_mb      <= 1'b0;
-            stream_active <= 1'b1;
-            stream_idx    <= '0;
-            if (!rx_bottom) lt_valid <= !first_mb;
-          end
+          if (start_mb) state <= S_RUN;
         end
         S_RUN: begin
-          if (mb_done) state <= cur.last ? S_FLUSH : S_IDLE;
+          if (mb_done) state <= cur.last ? S_FLUSH : (start_mb ? S_RUN : S_IDLE);
         end
         S_FLUSH: begin
           if (flush_done) begin
@@ -291,7 +293,12 @@ module ids_dbf
         default: state <= S_IDLE;
       endcase
 
-      if (stream_active) begin
+      if (start_mb) begin
+        first_mb      <= 1'b0;
+        stream_active <= 1'b1;
+        stream_idx    <= '0;
+        if (!rx_bottom) lt_valid <= !first_mb;
+      end else if (stream_active) begin
         stream_idx <= stream_idx + 5'd1;
         if (stream_idx == 5'(NUM_BLKS - 1)) stream_active <= 1'b0;
       end
@@ -446,7 +453,7 @@ module ids_dbf
   assign ls_rd_en   = run_first && !cur_bottom;
   assign ls_rd_addr = cur.mb_x[LS_COL_W-1:0];
   assign ls_wr_addr = lt_mb_x[LS_COL_W-1:0];
-  assign ls_wr_en   = (state == S_RUN) && left_here && !ls_written && left_final;
+  assign ls_wr_en   = (state == S_RUN) && ls_here && !ls_written && left_final;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_mb) ls_written <= 1'b0;
@@ -902,6 +909,8 @@ module ids_dbf
   // ==========================================================================
   // Row segments
   // ==========================================================================
+  // The bottom macroblock of a frame pair never writes the top store, so its
+  // rows leave without waiting for the top edge ops.
   ids_dbf_emit u_emit (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -911,13 +920,14 @@ module ids_dbf
       .flushing     (state == S_FLUSH),
       .mbaff        (mbaff),
       .left_here    (left_here),
+      .left_half    (left_half),
       .left_final   (left_final),
       .left_field   (left_field),
       .left_last_row(lt_last_row),
       .left_mb_x    (lt_mb_x),
       .left_y0      (lt_y0),
       .top_here     (top_here),
-      .top_done     (t_done),
+      .top_done     (t_done || (cur_bottom && !cur_field)),
       .cur_mb_x     (cur.mb_x),
       .cur_y0       (cur_y0),
       .left_blk     (left_blk),

@@ -6,7 +6,10 @@
 // one has filtered its left edges, except the rows that the next macroblock
 // row can still change. Those are sent from the top store once the current
 // macroblock or pair has filtered its top edges. Rows go out in picture
-// order, so a field pair leaves with its two macroblocks interleaved.
+// order, so a field pair leaves with its two macroblocks interleaved. Beside
+// a frame pair the upper half of the left pair is final after the top
+// macroblock and leaves then (left_half 1), the rest after the bottom one
+// (left_half 2).
 module ids_dbf_emit
   import ids_pkg::*;
 (
@@ -18,6 +21,7 @@ module ids_dbf_emit
     input  logic                             flushing,
     input  logic                             mbaff,
     input  logic                             left_here,
+    input  logic          [       1:0]       left_half,
     input  logic                             left_final,
     input  logic                             left_field,
     input  logic                             left_last_row,
@@ -61,6 +65,12 @@ module ids_dbf_emit
   logic        emit_ready;
   logic        emit_push;
 
+  logic  [5:0] luma_lo;
+  logic  [5:0] luma_hi;
+  logic  [5:0] chroma_lo;
+  logic  [5:0] chroma_hi;
+  logic  [5:0] luma_count;
+
   always_comb begin
     if (mbaff) begin
       luma_rows     = left_last_row ? 6'd32 : 6'd26;
@@ -71,10 +81,15 @@ module ids_dbf_emit
       chroma_rows   = left_last_row ? 6'd8 : 6'd7;
       top_luma_rows = 6'd3;
     end
+    luma_lo    = (left_half == 2'd2) ? 6'd16 : 6'd0;
+    luma_hi    = (left_half == 2'd1) ? 6'd16 : luma_rows;
+    chroma_lo  = (left_half == 2'd2) ? 6'd8 : 6'd0;
+    chroma_hi  = (left_half == 2'd1) ? 6'd8 : chroma_rows;
+    luma_count = luma_hi - luma_lo;
   end
 
   assign emit_rows = (emit == EM_TOP) ? (top_luma_rows + (mbaff ? 6'd2 : 6'd1)) :
-      (luma_rows + chroma_rows);
+      (luma_count + chroma_hi - chroma_lo);
   assign emit_last_row = (emit_row == emit_rows - 6'd1);
   assign emit_push = emit_ready && ((emit == EM_LEFT) || (emit == EM_TOP));
   assign flush_done = flushing && emit_push && emit_last_row;
@@ -156,8 +171,8 @@ module ids_dbf_emit
       end
     end else begin
       seg_mb_x = left_mb_x;
-      if (emit_row < luma_rows) begin
-        row = emit_row;
+      if (emit_row < luma_count) begin
+        row = luma_lo + emit_row;
         if (!mbaff) {mb, mb_row} = {1'b0, row[3:0]};
         else if (left_field) {mb, mb_row} = {row[0], row[4:1]};
         else {mb, mb_row} = row[4:0];
@@ -167,7 +182,7 @@ module ids_dbf_emit
           seg_data[k] = left_blk[mb][luma_blk(2'(k/4), mb_row[3:2])][{mb_row[1:0], 2'(k%4)}];
         end
       end else begin
-        row = emit_row - luma_rows;
+        row = chroma_lo + emit_row - luma_count;
         if (!mbaff) {mb, mb_row} = {2'b00, row[2:0]};
         else if (left_field) {mb, mb_row} = {row[0], 1'b0, row[3:1]};
         else {mb, mb_row} = {row[3], 1'b0, row[2:0]};

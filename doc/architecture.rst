@@ -284,7 +284,8 @@ the budget.
      - three-cycle recursion per intra 4x4 block, one block per cycle inter
    * - ``ids_dbf``
      - 60
-     - 48 line segments at four per cycle, plus turnaround
+     - 48 edge segments of four lines at one per cycle (56 for a frame
+       macroblock under a field pair), three cycles to start
    * - ``ids_axi`` write-back
      - 24
      - 24 beats of 16 bytes
@@ -341,6 +342,13 @@ row above. In the large build each is an on-chip RAM indexed by macroblock colum
 In the small build each is a window of 16 columns, which the row spill engine in
 ``ids_axi`` backs with the spill region.
 
+The ``ids_dbf`` line store is one RAM wrapper instance of one word per
+macroblock column, or per pair column in MBAFF. A word holds the last eight
+luma rows and the last four rows of each chroma plane of the macroblock or
+pair, in picture order, and the deblocking parameters of the bottom block row
+of both macroblocks of the pair (the parameters of a progressive macroblock
+twice). The field flag of the pair is part of those parameters.
+
 6.4 Co-located motion
 ---------------------
 
@@ -358,9 +366,92 @@ differently.
 6.5 Write-back
 --------------
 
-``ids_dbf`` releases a row segment only when no later edge can change it. The
-write-back buffer in ``ids_axi`` combines segments of four adjacent macroblocks
-into 64-byte bursts, with WSTRB limited to the picture width at the right edge.
+``ids_dbf`` releases a row segment only when no later edge can change it. A
+segment is 16 bytes of one picture row, so a field pair leaves as 32 luma and
+16 chroma rows with its two macroblocks interleaved. The write-back buffer in
+``ids_axi`` keeps one 64-byte slot per picture row in flight (luma rows by y
+mod 64, chroma rows by y mod 32) and combines segments of four adjacent
+macroblock columns into one burst, with WSTRB limited to the picture width at
+the right edge. The segments of a row arrive in column order, and at most 38
+luma and 18 chroma rows are in flight in MBAFF, so the buffer serves both
+frame kinds unchanged.
+
+6.6 Deblocking
+--------------
+
+``ids_dbf`` filters macroblocks in decoding order, which in MBAFF is the top
+and then the bottom macroblock of each pair, pairs in raster order. It keeps
+the current macroblock in a block buffer, the left macroblock or left pair in
+two left buffers, the rows above in a top store loaded from the line store, and
+in MBAFF the finished top macroblock in a pair buffer while the bottom one is
+filtered. Blocks hold a macroblock's own rows, so the rows of a field
+macroblock are its field lines.
+
+Every edge of a macroblock is cut into segments of four lines, and each
+segment is one op in a fixed order: luma left edge, chroma left edges, luma
+inner vertical edges, chroma inner vertical edges, luma top edge, luma inner
+horizontal edges, chroma top edges, chroma inner horizontal edges. An op names
+its p and q sides as four row slices of four samples, each a pointer to a
+block and a row. The pipeline decodes the op, computes the boundary strength
+and thresholds, reads the slices, filters them in two stages and writes the
+changed samples back. Ops that share samples are at least four cycles apart,
+which covers the three-cycle read-to-write latency. The large build filters
+four lines per cycle and the small build two, so an op takes one or two
+cycles.
+
+The op pointers carry the MBAFF geometry of ITU-T H.264, clause 8.7.1 and
+table 6-4:
+
+* A left edge between pairs of the same kind maps rows one to one. Beside a
+  field pair the lines of a frame macroblock are taken by parity, so that all
+  four lines of an op have their p samples in one field macroblock. A field
+  macroblock beside a frame pair takes its p samples from alternate rows of
+  the left frame macroblocks.
+* The top edge of a frame macroblock under a field pair is filtered twice,
+  once per field, with the q rows of that parity and the p rows of the field
+  macroblock above. These are the two extra passes of four luma and four
+  chroma ops.
+* The top edge of a field macroblock uses the rows of its own parity above,
+  from the top field macroblock of a field pair above or from the bottom frame
+  macroblock of a frame pair above. The bottom macroblock of a frame pair
+  filters its top edge against the pair buffer.
+
+Boundary strength follows clause 8.7.2.1. Across a macroblock edge between a
+frame and a field macroblock (mixedModeEdgeFlag) a macroblock without intra
+prediction or coefficients gets bS 1 without a motion test. bS 4 needs a
+vertical edge or frame macroblocks on both sides, so a horizontal macroblock
+edge of a field macroblock gets 3. The vertical motion limit of field
+macroblocks is 4 in quarter frame samples, which is 2 in the field vectors
+the unit receives. References are compared as pictures: slot and parity, so
+that the two fields of one frame differ. Left-edge lines get their own bS,
+because beside a pair of the other kind each line has its own p block, and the
+chroma lines of the left edge take the bS of the luma row the standard names.
+qPav and the indices of clause 8.7.2.2 use the QP of the p macroblock of each
+op, which with the parity grouping is one macroblock per op.
+disable_deblocking_filter_idc 2 tests the slice of the left pair or the
+macroblock above.
+
+The left macroblock or pair leaves once the current one has filtered its left
+edges, except the last three luma rows and the last chroma row (six and two in
+MBAFF), which leave from the top store once the next row has filtered its top
+edges. Beside a frame pair the upper half of the left pair is final after the
+top macroblock and leaves then, and the rest after the bottom one. The line
+store is written with the left pair in the same step.
+
+The cycles per macroblock measured by ``make test-dbf-large`` without stalls
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - Cycles per macroblock
+   * - progressive, 256 x 2 macroblocks (random parameters)
+     - 54.6
+   * - progressive x264 stream, 11 x 9 macroblocks
+     - 55.4
+   * - MBAFF x264 streams, 8 x 4 to 10 x 6 macroblocks
+     - 56.0 to 59.0
 
 7. Errors and concealment
 =========================

@@ -144,8 +144,10 @@ The first review's findings are listed below.
        where the standard gives 1.
      - high
      - The reference identity for deblocking is slot and parity.
-     - ``test-dbf`` (slot and parity compared), top-level ``mbaff``
-     - unit test runs; MBAFF deblocking is not built
+     - ``test-dbf`` trace case ``mbaff_cavlc_p``, whose field macroblocks
+       hold inner edges that only the parity decides, top-level ``mbaff``
+     - run, passes in ``test-dbf``; the top-level case waits for MBAFF in
+       ``ids_ipr`` and ``ids_mbp``
    * - 14
      - Eight read slots run at about 89% occupancy on the small build.
      - high

@@ -632,6 +632,10 @@ adjacent macroblocks into one 64-byte burst. At the right edge of a picture whos
 width is not a multiple of four macroblocks, the beats beyond the width carry a
 WSTRB of zero. Every other write beat has every WSTRB bit set.
 
+Every byte of the frame is written exactly once. The order of the write-back
+bursts is free. A burst covers one picture row, so in an MBAFF frame the rows
+of a field macroblock pair are written interleaved, as the picture holds them.
+
 8.2 IDs
 -------
 

@@ -554,8 +554,10 @@ struct PixelSource {
   explicit PixelSource(Memory* m) : mem(m), next_base(region_base(R_WB)) {}
 
   // Segments in the order a deblocking filter releases them: the bottom rows
-  // of an MB row wait until the MB below has been filtered.
-  void make(int width, int height) {
+  // of an MB row wait until the MB below has been filtered. In MBAFF a pair
+  // column leaves as 32 luma and 16 chroma rows, the last six and two of
+  // them once the pair below has been filtered.
+  void make(int width, int height, bool mbaff) {
     pic = Picture();
     pic.width = width;
     pic.height = height;
@@ -568,18 +570,38 @@ struct PixelSource {
       for (int i = 0; i < 16; i++) s.data[i] = static_cast<uint8_t>(rng.next());
       pic.segs.push_back(s);
     };
-    auto deferred = [&](int x, int r) {
-      for (int y = 16 * r + 13; y < 16 * r + 16; y++) add(false, x, y);
-      for (int y = 8 * r + 6; y < 8 * r + 8; y++) add(true, x, y);
-    };
-    for (int r = 0; r < height; r++) {
-      for (int x = 0; x < width; x++) {
-        if (r > 0) deferred(x, r - 1);
-        for (int y = 16 * r; y < 16 * r + 13; y++) add(false, x, y);
-        for (int y = 8 * r; y < 8 * r + 6; y++) add(true, x, y);
+    if (mbaff) {
+      int rows = height / 2;
+      auto left = [&](int x, int r) {
+        bool last = r == rows - 1;
+        for (int y = 32 * r; y < 32 * r + (last ? 32 : 26); y++) add(false, x, y);
+        for (int y = 16 * r; y < 16 * r + (last ? 16 : 14); y++) add(true, x, y);
+      };
+      for (int r = 0; r < rows; r++) {
+        for (int x = 0; x < width; x++) {
+          if (x > 0) left(x - 1, r);
+          else if (r > 0) left(width - 1, r - 1);
+          if (r > 0) {
+            for (int y = 32 * r - 6; y < 32 * r; y++) add(false, x, y);
+            for (int y = 16 * r - 2; y < 16 * r; y++) add(true, x, y);
+          }
+        }
       }
+      left(width - 1, rows - 1);
+    } else {
+      auto deferred = [&](int x, int r) {
+        for (int y = 16 * r + 13; y < 16 * r + 16; y++) add(false, x, y);
+        for (int y = 8 * r + 6; y < 8 * r + 8; y++) add(true, x, y);
+      };
+      for (int r = 0; r < height; r++) {
+        for (int x = 0; x < width; x++) {
+          if (r > 0) deferred(x, r - 1);
+          for (int y = 16 * r; y < 16 * r + 13; y++) add(false, x, y);
+          for (int y = 8 * r; y < 8 * r + 6; y++) add(true, x, y);
+        }
+      }
+      for (int x = 0; x < width; x++) deferred(x, height - 1);
     }
-    for (int x = 0; x < width; x++) deferred(x, height - 1);
     pic.active = true;
     start_pulse = true;
     start_gap = 4;
@@ -736,7 +758,11 @@ int main(int argc, char** argv) {
     now++;
   };
 
-  auto new_picture = [&]() { pixels.make(1 + rng.below(21), 1 + rng.below(4)); };
+  // Every third picture is an MBAFF frame of one or two pair rows
+  auto new_picture = [&]() {
+    bool mbaff = pixels.count % 3 == 2;
+    pixels.make(1 + rng.below(21), mbaff ? 2 + 2 * rng.below(2) : 1 + rng.below(4), mbaff);
+  };
 
   auto run = [&](uint64_t cycles) {
     for (uint64_t i = 0; i < cycles; i++) {

@@ -12,6 +12,7 @@
 // pipeline needs no hazard check.
 module ids_dbf
   import ids_pkg::*;
+  import ids_dbf_pkg::*;
 #(
     parameter bit SMALL = 1'b0
 ) (
@@ -32,34 +33,14 @@ module ids_dbf
   localparam int unsigned LS_COLS = line_store_mbs(SMALL);
   localparam int unsigned LS_COL_W = $clog2(LS_COLS);
   localparam int unsigned OP_W = 6;
-  localparam int unsigned NUM_BLKS = 24;
-  localparam int unsigned TOP_BLKS = 12;
   localparam logic [OP_W-1:0] OP_LUMA_TOP_LAST = OP_W'(27);
   localparam logic [OP_W-1:0] OP_CHROMA_TOP_LAST = OP_W'(47);
   localparam logic [OP_W-1:0] OP_LEFT_LAST = OP_W'(7);
   localparam logic [OP_W-1:0] OP_LAST = OP_W'(55);
 
-  localparam logic [1:0] SRC_CUR = 2'd0;
-  localparam logic [1:0] SRC_LEFT = 2'd1;
-  localparam logic [1:0] SRC_TOP = 2'd2;
-  localparam logic [1:0] SRC_PAIR = 2'd3;
 
-  typedef logic [15:0][7:0] blk_t;
-  typedef logic [3:0][7:0] slice_t;
 
-  // Parameters of the four blocks along one macroblock edge
-  typedef struct packed {
-    logic                           field;
-    logic                           intra;
-    logic [5:0]                     qp_y;
-    logic [SLICE_NUM_W-1:0]         slice_num;
-    logic [3:0]                     coded;
-    ref_id_t [1:0][1:0]             ref_id;     // [list][half]
-    logic [1:0][3:0][1:0][MV_W-1:0] mv;         // [list][block][y, x]
-  } edge_par_t;
 
-  localparam int unsigned PAR_W = $bits(edge_par_t);
-  localparam int unsigned LS_W = 2 * PAR_W + 128 * TOP_BLKS;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -70,16 +51,6 @@ module ids_dbf
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function automatic logic [4:0] luma_blk(input logic [1:0] bx, input logic [1:0] by);
-    return {1'b0, by[1], bx[1], by[0], bx[0]};
-  endfunction
-
-  function automatic logic blk_coded(input logic [15:0] nonzero, input logic t8x8,
-                                     input logic [3:0] blk);
-    if (t8x8) return |nonzero[{blk[3:2], 2'b00}+:4];
-    return nonzero[blk];
-  endfunction
-
   // Blocks 5, 7, 13, 15 (right column) or 10, 11, 14, 15 (bottom row). The
   // record's address and position fields are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -188,54 +159,52 @@ module ids_dbf
   // ==========================================================================
   // The address field of the record is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  dbf_info_t                cur;
+  dbf_info_t                    cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  edge_par_t [         1:0] left_par;
-  edge_par_t [         1:0] top_par;
-  edge_par_t [         1:0] lt_bottom;
-  edge_par_t                pair_right;
-  edge_par_t                pair_bottom;
-  logic                     left_field;
-  logic                     above_field;
-  logic                     cur_field;
-  logic                     cur_bottom;
-  logic                     rx_bottom;
-  logic                     first_mb;
-  logic                     lt_valid;
-  logic      [  MB_X_W-1:0] lt_mb_x;
-  logic      [  MB_Y_W-1:0] lt_mb_y;
-  logic                     lt_last_row;
-  logic                     run_first;
-  logic                     run_second;
-  logic                     ops_issued;
-  logic                     left_done;
-  logic                     left_here;
-  logic                     ls_here;
-  logic      [         1:0] left_half;
-  logic                     left_final;
-  logic                     top_here;
-  logic                     has_top;
-  logic      [  MB_Y_W-1:0] pair_row;
-  logic                     ls_written;
-  logic                     t_done;
-  logic                     ops_done;
-  logic                     mb_done;
-  logic                     flush_done;
-  logic                     emit_done;
-  logic                     new_pair;
-  logic                     pair_end;
-  logic                     ls_wr_en;
-  logic                     ls_rd_en;
-  logic      [LS_COL_W-1:0] ls_rd_addr;
-  logic      [LS_COL_W-1:0] ls_wr_addr;
-  logic      [    LS_W-1:0] ls_wr_data;
-  logic      [    LS_W-1:0] ls_rd_data;
-  logic                     top_load;
-  logic                     bypass;
-  logic      [    LS_W-1:0] bypass_data;
-  logic      [         8:0] last_row_y;
-  logic      [        11:0] lt_y0;
-  logic      [        11:0] cur_y0;
+  edge_par_t [             1:0] left_par;
+  edge_par_t [             1:0] top_par;
+  edge_par_t [             1:0] lt_bottom;
+  edge_par_t                    pair_right;
+  edge_par_t                    pair_bottom;
+  logic                         left_field;
+  logic                         above_field;
+  logic                         cur_field;
+  logic                         cur_bottom;
+  logic                         rx_bottom;
+  logic                         first_mb;
+  logic                         lt_valid;
+  logic      [      MB_X_W-1:0] lt_mb_x;
+  logic      [      MB_Y_W-1:0] lt_mb_y;
+  logic                         lt_last_row;
+  logic                         run_first;
+  logic                         run_second;
+  logic                         ops_issued;
+  logic                         left_done;
+  logic                         left_here;
+  logic                         ls_here;
+  logic      [             1:0] left_half;
+  logic                         left_final;
+  logic                         top_here;
+  logic                         has_top;
+  logic      [      MB_Y_W-1:0] pair_row;
+  logic                         ls_written;
+  logic                         t_done;
+  logic                         ops_done;
+  logic                         mb_done;
+  logic                         flush_done;
+  logic                         emit_done;
+  logic                         new_pair;
+  logic                         pair_end;
+  logic                         ls_wr_en;
+  logic                         ls_rd_en;
+  logic      [    LS_COL_W-1:0] ls_rd_addr;
+  logic      [    LS_COL_W-1:0] ls_wr_addr;
+  logic                         top_load;
+  logic      [128*TOP_BLKS-1:0] top_data;
+  edge_par_t [             1:0] top_bottom;
+  logic      [             8:0] last_row_y;
+  logic      [            11:0] lt_y0;
+  logic      [            11:0] cur_y0;
 
   assign cur_field = mbaff && cur.field;
   assign cur_bottom = mbaff && cur.bottom;
@@ -338,8 +307,6 @@ module ids_dbf
   // Block buffers
   // ==========================================================================
   blk_t   [         1:0][NUM_BLKS-1:0] left_blk;
-  blk_t   [NUM_BLKS-1:0]               cur_blk;
-  blk_t   [NUM_BLKS-1:0]               pair_blk;
   blk_t   [TOP_BLKS-1:0]               top_blk;
   logic                                wb_valid;
   logic   [         1:0]               wb_p_src;
@@ -350,106 +317,51 @@ module ids_dbf
   slice_t [         3:0]               wb_q_data;
   logic   [         3:0][         3:0] wb_p_mask;
   logic   [         3:0][         3:0] wb_q_mask;
+  blk_t                                p_read;
+  blk_t                                q_read;
+  logic   [         1:0]               ds_p_src;
+  logic                                ds_p_mb;
+  logic   [         3:0][         6:0] ds_p_ptr;
+  logic   [         3:0][         6:0] ds_q_ptr;
+
+  ids_dbf_buf u_buf (
+      .clk        (clk),
+      .mbaff      (mbaff),
+      .stream_wr  (stream_wr),
+      .stream_blk (stream_wr_blk),
+      .stream_data(rx_rd_data),
+      .pair_load  (start_mb && rx_bottom),
+      .left_load  (new_pair || pair_end),
+      .top_load   (top_load),
+      .top_data   (top_data),
+      .wb_valid   (wb_valid),
+      .wb_p_src   (wb_p_src),
+      .wb_p_mb    (wb_p_mb),
+      .wb_p_ptr   (wb_p_ptr),
+      .wb_q_ptr   (wb_q_ptr),
+      .wb_p_data  (wb_p_data),
+      .wb_q_data  (wb_q_data),
+      .wb_p_mask  (wb_p_mask),
+      .wb_q_mask  (wb_q_mask),
+      .rd_p_src   (ds_p_src),
+      .rd_p_mb    (ds_p_mb),
+      .rd_p_ptr   (ds_p_ptr),
+      .rd_q_ptr   (ds_q_ptr),
+      .p_read     (p_read),
+      .q_read     (q_read),
+      .left_blk   (left_blk),
+      .top_blk    (top_blk)
+  );
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < NUM_BLKS; b++) begin
-      if (stream_wr && stream_wr_blk == 5'(b)) begin
-        cur_blk[b] <= rx_rd_data;
-      end else if (wb_valid) begin
-        for (int i = 0; i < 4; i++) begin
-          for (int k = 0; k < 4; k++) begin
-            if (wb_q_ptr[i][6:2] == 5'(b) && wb_q_mask[i][k])
-              cur_blk[b][{wb_q_ptr[i][1:0], 2'(k)}] <= wb_q_data[i][k];
-            if (wb_p_src == SRC_CUR && wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
-              cur_blk[b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
-          end
-        end
-      end
-    end
-
-    for (int b = 0; b < NUM_BLKS; b++) begin
-      if (start_mb && rx_bottom) begin
-        pair_blk[b] <= cur_blk[b];
-      end else if (wb_valid && wb_p_src == SRC_PAIR) begin
-        for (int i = 0; i < 4; i++) begin
-          for (int k = 0; k < 4; k++) begin
-            if (wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
-              pair_blk[b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
-          end
-        end
-      end
-    end
-
-    for (int m = 0; m < 2; m++) begin
-      for (int b = 0; b < NUM_BLKS; b++) begin
-        if (new_pair || pair_end) begin
-          if (m == 0) left_blk[m][b] <= mbaff ? pair_blk[b] : cur_blk[b];
-          else left_blk[m][b] <= cur_blk[b];
-        end else if (wb_valid && wb_p_src == SRC_LEFT && wb_p_mb == 1'(m)) begin
-          for (int i = 0; i < 4; i++) begin
-            for (int k = 0; k < 4; k++) begin
-              if (wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
-                left_blk[m][b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
-            end
-          end
-        end
-      end
-    end
-
-    for (int b = 0; b < TOP_BLKS; b++) begin
-      if (top_load) begin
-        top_blk[b] <= bypass ? bypass_data[128*b+:128] : ls_rd_data[128*b+:128];
-      end else if (wb_valid && wb_p_src == SRC_TOP) begin
-        for (int i = 0; i < 4; i++) begin
-          for (int k = 0; k < 4; k++) begin
-            if (wb_p_ptr[i][6:2] == 5'(b) && wb_p_mask[i][k])
-              top_blk[b][{wb_p_ptr[i][1:0], 2'(k)}] <= wb_p_data[i][k];
-          end
-        end
-      end
-    end
-
-    if (top_load) top_par <= bypass ? bypass_data[LS_W-1-:2*PAR_W] : ls_rd_data[LS_W-1-:2*PAR_W];
+    if (top_load) top_par <= top_bottom;
   end
 
   // ==========================================================================
   // Line store of pending rows
   // ==========================================================================
-  // One word per MB or pair column: the last eight luma and four chroma rows
-  // in picture order, and the parameters of the bottom blocks of both
-  // macroblocks. A left pair is written once the current one has filtered
-  // its left edges. When the left pair ends a row it is written in the cycle
-  // of the top read, which takes the written word instead when both address
-  // the same column (one-column pictures).
-  always_comb begin
-    logic [4:0] y;
-    logic       m;
-    logic [3:0] r;
-    ls_wr_data = '0;
-    for (int t = 0; t < 8; t++) begin
-      y = 5'(24 + t);
-      if (!mbaff) {m, r} = {1'b0, 4'(8 + t)};
-      else if (left_par[0].field) {m, r} = {y[0], y[4:1]};
-      else {m, r} = y;
-      for (int c = 0; c < 4; c++) begin
-        ls_wr_data[128*(4*(t/4)+c)+32*(t%4)+:32] =
-            left_blk[m][luma_blk(2'(c), r[3:2])][4*r[1:0]+:4];
-      end
-    end
-    for (int t = 0; t < 4; t++) begin
-      y = 5'(12 + t);
-      if (!mbaff) {m, r} = {1'b0, 4'(4 + t)};
-      else if (left_par[0].field) {m, r} = {y[0], 1'b0, y[3:1]};
-      else {m, r} = {y[3], 1'b0, y[2:0]};
-      for (int comp = 0; comp < 2; comp++) begin
-        for (int c = 0; c < 2; c++) begin
-          ls_wr_data[128*(8+2*comp+c)+32*t+:32] = left_blk[m][16+4*comp+2*r[2]+c][4*r[1:0]+:4];
-        end
-      end
-    end
-    ls_wr_data[LS_W-1-:2*PAR_W] = lt_bottom;
-  end
-
+  // A left pair is written once the current one has filtered its left edges.
+  // When the left pair ends a row it is written in the cycle of the top read.
   assign ls_rd_en   = run_first && !cur_bottom;
   assign ls_rd_addr = cur.mb_x[LS_COL_W-1:0];
   assign ls_wr_addr = lt_mb_x[LS_COL_W-1:0];
@@ -460,23 +372,21 @@ module ids_dbf
     else if (ls_wr_en) ls_written <= 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    top_load    <= ls_rd_en;
-    bypass      <= ls_rd_en && ls_wr_en && (ls_wr_addr == ls_rd_addr);
-    bypass_data <= ls_wr_data;
-  end
-
-  ids_ram_1r1w #(
-      .WIDTH(LS_W),
-      .DEPTH(LS_COLS)
-  ) u_line (
-      .clk    (clk),
-      .wr_en  (ls_wr_en),
-      .wr_addr(ls_wr_addr),
-      .wr_data(ls_wr_data),
-      .rd_en  (ls_rd_en),
-      .rd_addr(ls_rd_addr),
-      .rd_data(ls_rd_data)
+  ids_dbf_store #(
+      .SMALL(SMALL)
+  ) u_store (
+      .clk        (clk),
+      .mbaff      (mbaff),
+      .left_field (left_field),
+      .left_blk   (left_blk),
+      .left_bottom(lt_bottom),
+      .wr_en      (ls_wr_en),
+      .wr_addr    (ls_wr_addr),
+      .rd_en      (ls_rd_en),
+      .rd_addr    (ls_rd_addr),
+      .top_load   (top_load),
+      .top_data   (top_data),
+      .top_bottom (top_bottom)
   );
 
   // ==========================================================================
@@ -555,29 +465,11 @@ module ids_dbf
   // ==========================================================================
   // Boundary strength and thresholds
   // ==========================================================================
-  logic                                 left_en;
-  logic                                 top_en;
-  logic                                 inner_en;
-  logic                                 edge_en;
-  edge_par_t                            p_par;
-  logic                                 p_intra;
-  logic                                 p_field;
-  logic      [LINES-1:0]                p_coded;
-  logic      [LINES-1:0]                q_coded;
-  ref_id_t   [      1:0]                p_ref;
-  logic      [      1:0][1:0][MV_W-1:0] p_mv;
-  ref_id_t   [      1:0]                q_ref;
-  logic      [      1:0][1:0][MV_W-1:0] q_mv;
-  logic      [LINES-1:0][2:0]           bs_calc;
-  logic      [      3:0][3:0][     2:0] bs_tab;  // [slot][segment]
-  logic      [     15:0][2:0]           bs_row;  // left edge, by luma row
-  logic      [LINES-1:0][2:0]           line_bs;
-  logic      [      5:0]                qp_p;
-  logic      [      7:0]                th_alpha;
-  logic      [      4:0]                th_beta;
-  logic      [      2:0][4:0]           th_tc0;
-
-  assign inner_en = (cur.disable_deblocking_idc != 2'd1);
+  edge_par_t                  p_par;
+  logic      [LINES-1:0][2:0] line_bs;
+  logic      [      7:0]      th_alpha;
+  logic      [      4:0]      th_beta;
+  logic      [      2:0][4:0] th_tc0;
 
   always_comb begin
     case (op_p_src)
@@ -587,110 +479,35 @@ module ids_dbf
     endcase
   end
 
-  assign left_en = inner_en && (cur.mb_x != '0) &&
-      !(cur.disable_deblocking_idc == 2'd2 && left_par[0].slice_num != cur.slice_num);
-  assign top_en = inner_en && has_top &&
-      !(cur.disable_deblocking_idc == 2'd2 && p_par.slice_num != cur.slice_num);
-
-  // Line k of a step is line op_g * LINES + k of the segment. Horizontal
-  // edges take the blocks of p0 and q0 for every line.
-  always_comb begin
-    logic [1:0] line;
-    logic [1:0] p_line;
-    logic [1:0] q_line;
-    logic [3:0] p_blk;
-    logic [3:0] q_blk;
-    edge_en = (op_edge == 2'd0) ? (op_vertical ? left_en : top_en) :
-        (inner_en && (!cur.transform_8x8 || !op_edge[0]));
-    p_intra = (op_p_src == SRC_CUR) ? cur.intra : p_par.intra;
-    p_field = (op_p_src == SRC_CUR) ? cur_field : p_par.field;
-    qp_p = (op_p_src == SRC_CUR) ? cur.qp_y : p_par.qp_y;
-    for (int k = 0; k < LINES; k++) begin
-      line   = 2'(int'(op_g) * LINES + k);
-      p_line = op_vertical ? line : 2'd3;
-      q_line = op_vertical ? line : 2'd0;
-      p_blk  = op_p_ptr[p_line][5:2];
-      q_blk  = op_q_ptr[q_line][5:2];
-      case (op_p_src)
-        SRC_CUR:  p_coded[k] = blk_coded(cur.nonzero, cur.transform_8x8, p_blk);
-        SRC_LEFT: p_coded[k] = p_par.coded[{p_blk[3], p_blk[1]}];
-        default:  p_coded[k] = p_par.coded[op_seg];
-      endcase
-      q_coded[k] = blk_coded(cur.nonzero, cur.transform_8x8, q_blk);
-    end
-    p_blk = op_p_ptr[op_vertical?2'd0 : 2'd3][5:2];
-    q_blk = op_q_ptr[0][5:2];
-    for (int l = 0; l < 2; l++) begin
-      q_ref[l] = cur.ref_id[l][q_blk[3:2]];
-      q_mv[l]  = cur.mv[l][q_blk];
-      if (op_p_src == SRC_CUR) begin
-        p_ref[l] = cur.ref_id[l][p_blk[3:2]];
-        p_mv[l]  = cur.mv[l][p_blk];
-      end else if (op_p_src == SRC_LEFT) begin
-        p_ref[l] = p_par.ref_id[l][{p_blk[3], p_blk[1]}>>1];
-        p_mv[l]  = p_par.mv[l][{p_blk[3], p_blk[1]}];
-      end else begin
-        p_ref[l] = p_par.ref_id[l][op_seg>>1];
-        p_mv[l]  = p_par.mv[l][op_seg];
-      end
-    end
-  end
-
-  ids_dbf_bs #(
+  ids_dbf_strength #(
       .LINES(LINES)
-  ) u_bs (
-      .mb_edge    (op_mb_edge),
-      .bs4_allowed((mbaff && op_vertical) || (!p_field && !cur_field)),
-      .mixed      (op_mb_edge && (p_field != cur_field)),
-      .field      (cur_field),
-      .p_intra    (p_intra),
-      .p_coded    (p_coded),
-      .p_ref      (p_ref),
-      .p_mv       (p_mv),
-      .q_intra    (cur.intra),
-      .q_coded    (q_coded),
-      .q_ref      (q_ref),
-      .q_mv       (q_mv),
-      .bs         (bs_calc)
-  );
-
-  // Chroma lines take the strength of the luma line at twice their position;
-  // on the left edge through the per-row table, elsewhere by segment.
-  always_comb begin
-    logic [1:0] line;
-    for (int k = 0; k < LINES; k++) begin
-      line = 2'(int'(op_g) * LINES + k);
-      if (!op_chroma) line_bs[k] = edge_en ? bs_calc[k] : 3'd0;
-      else if (op_mb_edge && op_vertical) line_bs[k] = bs_row[op_q_luma_row[line]];
-      else line_bs[k] = bs_tab[op_bs_slot][{op_seg[0], line[1]}];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [1:0] line;
-    if (issue && !op_chroma) begin
-      if (op_mb_edge && op_vertical) begin
-        for (int k = 0; k < LINES; k++) begin
-          line = 2'(int'(op_g) * LINES + k);
-          bs_row[op_q_luma_row[line]] <= line_bs[k];
-        end
-      end else if (op_mb_edge || op_edge == 2'd2) begin
-        bs_tab[op_bs_slot][op_seg] <= line_bs[0];
-      end
-    end
-  end
-
-  ids_dbf_thresh u_thresh (
-      .qp_p(qp_p),
-      .qp_q(cur.qp_y),
-      .chroma(op_chroma),
-      .chroma_offset(op_comp ? pic.params.second_chroma_qp_index_offset :
-                               pic.params.chroma_qp_index_offset),
-      .offset_a(cur.filter_offset_a),
-      .offset_b(cur.filter_offset_b),
-      .alpha(th_alpha),
-      .beta(th_beta),
-      .tc0(th_tc0)
+  ) u_strength (
+      .clk          (clk),
+      .issue        (issue),
+      .mbaff        (mbaff),
+      .op_g         (op_g),
+      .op_vertical  (op_vertical),
+      .op_chroma    (op_chroma),
+      .op_comp      (op_comp),
+      .op_edge      (op_edge),
+      .op_seg       (op_seg),
+      .op_mb_edge   (op_mb_edge),
+      .op_bs_slot   (op_bs_slot),
+      .op_p_src     (op_p_src),
+      .op_p_ptr     (op_p_ptr),
+      .op_q_ptr     (op_q_ptr),
+      .op_q_luma_row(op_q_luma_row),
+      .cur          (cur),
+      .cur_field    (cur_field),
+      .has_top      (has_top),
+      .p_par        (p_par),
+      .left_slice   (left_par[0].slice_num),
+      .cb_offset    (pic.params.chroma_qp_index_offset),
+      .cr_offset    (pic.params.second_chroma_qp_index_offset),
+      .line_bs      (line_bs),
+      .alpha        (th_alpha),
+      .beta         (th_beta),
+      .tc0          (th_tc0)
   );
 
   // ==========================================================================
@@ -703,10 +520,6 @@ module ids_dbf
   logic [GROUP_W-1:0]      ds_g;
   logic                    ds_vertical;
   logic                    ds_chroma;
-  logic [        1:0]      ds_p_src;
-  logic                    ds_p_mb;
-  logic [        3:0][6:0] ds_p_ptr;
-  logic [        3:0][6:0] ds_q_ptr;
   logic [  LINES-1:0][2:0] ds_bs;
   logic [        7:0]      ds_alpha;
   logic [        4:0]      ds_beta;
@@ -752,20 +565,6 @@ module ids_dbf
   logic [        7:0]      rs_alpha;
   logic [        4:0]      rs_beta;
   logic [        2:0][4:0] rs_tc0;
-  blk_t                    p_read;
-  blk_t                    q_read;
-
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      case (ds_p_src)
-        SRC_LEFT: p_read[4*i+:4] = left_blk[ds_p_mb][ds_p_ptr[i][6:2]][4*ds_p_ptr[i][1:0]+:4];
-        SRC_TOP:  p_read[4*i+:4] = top_blk[4'(ds_p_ptr[i][6:2])][4*ds_p_ptr[i][1:0]+:4];
-        SRC_PAIR: p_read[4*i+:4] = pair_blk[ds_p_ptr[i][6:2]][4*ds_p_ptr[i][1:0]+:4];
-        default:  p_read[4*i+:4] = cur_blk[ds_p_ptr[i][6:2]][4*ds_p_ptr[i][1:0]+:4];
-      endcase
-      q_read[4*i+:4] = cur_blk[ds_q_ptr[i][6:2]][4*ds_q_ptr[i][1:0]+:4];
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) rs_valid <= 1'b0;

@@ -1,0 +1,97 @@
+// ============================================================================
+// ids_dbf_store.sv : deblocking line store of rows above
+// ============================================================================
+
+// One word per MB or pair column: the last eight luma and four chroma rows
+// in picture order, and the parameters of the bottom blocks of both
+// macroblocks. A read of the column written in the same cycle takes the
+// written word (one-column pictures).
+module ids_dbf_store
+  import ids_pkg::*;
+  import ids_dbf_pkg::*;
+#(
+    parameter  bit          SMALL    = 1'b0,
+    localparam int unsigned LS_COLS  = line_store_mbs(SMALL),
+    localparam int unsigned LS_COL_W = $clog2(LS_COLS)
+) (
+    input  logic                                       clk,
+    input  logic                                       mbaff,
+    input  logic                                       left_field,
+    input  blk_t      [             1:0][NUM_BLKS-1:0] left_blk,
+    input  edge_par_t [             1:0]               left_bottom,
+    input  logic                                       wr_en,
+    input  logic      [    LS_COL_W-1:0]               wr_addr,
+    input  logic                                       rd_en,
+    input  logic      [    LS_COL_W-1:0]               rd_addr,
+    output logic                                       top_load,
+    output logic      [128*TOP_BLKS-1:0]               top_data,
+    output edge_par_t [             1:0]               top_bottom
+);
+
+  localparam int unsigned PAR_W = $bits(edge_par_t);
+  localparam int unsigned LS_W = 2 * PAR_W + 128 * TOP_BLKS;
+
+  logic [LS_W-1:0] wr_data;
+  logic [LS_W-1:0] rd_data;
+  logic            bypass;
+  logic [LS_W-1:0] bypass_data;
+  logic [LS_W-1:0] word;
+
+  // ==========================================================================
+  // Word of the left pair
+  // ==========================================================================
+  always_comb begin
+    logic [4:0] y;
+    logic       m;
+    logic [3:0] r;
+    wr_data = '0;
+    for (int t = 0; t < 8; t++) begin
+      y = 5'(24 + t);
+      if (!mbaff) {m, r} = {1'b0, 4'(8 + t)};
+      else if (left_field) {m, r} = {y[0], y[4:1]};
+      else {m, r} = y;
+      for (int c = 0; c < 4; c++) begin
+        wr_data[128*(4*(t/4)+c)+32*(t%4)+:32] = left_blk[m][luma_blk(2'(c), r[3:2])][4*r[1:0]+:4];
+      end
+    end
+    for (int t = 0; t < 4; t++) begin
+      y = 5'(12 + t);
+      if (!mbaff) {m, r} = {1'b0, 4'(4 + t)};
+      else if (left_field) {m, r} = {y[0], 1'b0, y[3:1]};
+      else {m, r} = {y[3], 1'b0, y[2:0]};
+      for (int comp = 0; comp < 2; comp++) begin
+        for (int c = 0; c < 2; c++) begin
+          wr_data[128*(8+2*comp+c)+32*t+:32] = left_blk[m][16+4*comp+2*r[2]+c][4*r[1:0]+:4];
+        end
+      end
+    end
+    wr_data[LS_W-1-:2*PAR_W] = left_bottom;
+  end
+
+  // ==========================================================================
+  // RAM and bypass
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    top_load    <= rd_en;
+    bypass      <= rd_en && wr_en && (wr_addr == rd_addr);
+    bypass_data <= wr_data;
+  end
+
+  ids_ram_1r1w #(
+      .WIDTH(LS_W),
+      .DEPTH(LS_COLS)
+  ) u_line (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  assign word       = bypass ? bypass_data : rd_data;
+  assign top_data   = word[128*TOP_BLKS-1:0];
+  assign top_bottom = word[LS_W-1-:2*PAR_W];
+
+endmodule

@@ -59,14 +59,17 @@ TEST_TARGETS :=
 # Targets run side by side, each with part of the cores
 TEST_PARALLEL ?= 3
 
-# The itq test reads levels that the CAVLC testbench decodes, and the two
-# CABAC builds share their streams and model, so each pair shares a build and
-# runs in one make call.
-TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small
-TEST_GROUPS = $(filter-out $(TEST_PAIRS),$(TEST_TARGETS)) test-cavlc+test-itq \
-              test-cabac+test-cabac-small
+# The itq test reads levels that the CAVLC testbench decodes, the two CABAC
+# builds share their streams and model, and the top-level sets read the
+# streams that streams-check writes, so each group shares a build and runs in
+# one make call, in order.
+TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small streams-check test-top-all
+TEST_GROUPS = streams-check+test-top-all $(filter-out $(TEST_PAIRS),$(TEST_TARGETS)) \
+              test-cavlc+test-itq test-cabac+test-cabac-small
 
+# Both harness builds come first, so that no two groups build them at once
 test:
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness streamgen-tools
 	@bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_GROUPS)
 
 clean:
@@ -89,3 +92,4 @@ synth-unit:
 	    WORK_HOME=$(abspath $(BUILD)/synth/$(SYN_UNIT)) $(SYN_TARGET)
 
 -include syn/syn.mk
+include dv/mutants/mutants.mk

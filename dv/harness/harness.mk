@@ -26,20 +26,22 @@ endef
 $(eval $(call harness_build,large,0))
 $(eval $(call harness_build,small,1))
 
-.PHONY: harness test-top test-top-full test-top-later
+.PHONY: harness test-top test-top-full test-top-later test-top-all
 
 harness: $(HARNESS_DIR)/large/Vids_top $(HARNESS_DIR)/small/Vids_top
 
+# The project-made streams of the full set come from the stream generator's
+# run (make streams-check), which must have finished before these start.
 test-top: harness
 	dv/tests/run_top.sh --set default --build $(HARNESS_DIR) --jobs $(JOBS)
 
-# The project-made streams of the full set come from the stream generator's
-# own check, whose verdict is reported by its own target
 test-top-full: harness
-	-$(MAKE) --no-print-directory streams-check > $(HARNESS_DIR)/streams-check.log 2>&1
-	dv/tests/run_top.sh --set default,full --build $(HARNESS_DIR) --jobs $(JOBS)
+	dv/tests/run_top.sh --set full --build $(HARNESS_DIR) --jobs $(JOBS)
 
 test-top-later: harness
 	dv/tests/run_top.sh --set later --build $(HARNESS_DIR) --jobs $(JOBS)
 
-TEST_TARGETS += test-top
+test-top-all: harness
+	dv/tests/run_top.sh --set default,full,later --build $(HARNESS_DIR) --jobs $(JOBS)
+
+TEST_TARGETS += test-top-all

@@ -3,13 +3,13 @@
 # ============================================================================
 
 # Units whose own tests pass, each with its share of the table
-MUTANT_UNITS    ?= cmd bsr cavlc mbp itq ref mci ipr dbf axi
+MUTANT_UNITS    ?= cmd bsr cavlc cabac mbp itq ref mci ipr dbf axi
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_RESULTS  := $(BUILD)/mutants/results.tsv
 MUTANT_PARALLEL ?= $(JOBS)
 MUTANT_TIMEOUT  ?= 600
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 
 # Killed mutants pass. A survivor fails unless its row carries a waiver.
 mutants:
@@ -26,3 +26,9 @@ mutants:
 	    printf "mutants: %d passed, %d failed, %d waived\n", passed, failed, waived; \
 	    exit (failed + broken > 0) \
 	  }' $(MUTANT_TABLE) $(MUTANT_RESULTS)
+
+# Equivalence proofs of the survivors whose waiver names eqy. They take long
+# on a loaded machine, so they run here and not in CI.
+mutant-proofs:
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/prove.sh \
+	  $$(awk -F'\t' '$$1 ~ /^M/ && $$10 ~ /eqy/ { print $$1 }' $(MUTANT_TABLE))

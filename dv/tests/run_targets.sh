@@ -19,7 +19,7 @@ mkdir -p "$logs"
 run_one() {
   local target="$1" start rc
   start=$(date +%s)
-  make --no-print-directory BUILD="$build" JOBS="$jobs" ${target//+/ } > "$logs/$target.log" 2>&1
+  make -k --no-print-directory BUILD="$build" JOBS="$jobs" ${target//+/ } > "$logs/$target.log" 2>&1
   rc=$?
   echo "$target $rc $(( $(date +%s) - start ))" > "$logs/$target.rc"
 }

@@ -109,8 +109,17 @@ while read -r name set variant source size frames x264 args; do
   case "$name" in ''|\#*) continue ;; esac
   [[ ",$sets," == *",$set,"* ]] || continue
   [ -n "$only" ] && [ "$name" != "$only" ] && continue
-  selected+=("$(printf '%q ' "$name" "$variant" "$source" "$size" "$frames" "$x264") $args")
+  # Macroblocks to decode, four times as many cycles each in the small build
+  cost=1000
+  if [[ "$size" =~ ^([0-9]+)x([0-9]+)$ ]]; then
+    cost=$(( (BASH_REMATCH[1] / 16) * (BASH_REMATCH[2] / 16) * frames ))
+  fi
+  [ "$variant" = small ] && cost=$((cost * 4))
+  selected+=("$cost $(printf '%q ' "$name" "$variant" "$source" "$size" "$frames" "$x264") $args")
 done < "$list"
+
+# Longest first, so that the slowest tests do not start last
+[ ${#selected[@]} -gt 0 ] && mapfile -t selected < <(printf '%s\n' "${selected[@]}" | sort -s -k1,1 -rn | cut -d' ' -f2-)
 
 if [ ${#selected[@]} -eq 0 ]; then
   echo "no test selected"

@@ -542,6 +542,10 @@ public:
     int                 committed_ = 0;   // real slots committed, not yet claimed by a record
     std::deque<Mb>      expect_;      // macroblocks owed residual blocks
     int                 out_blk_   = 0;
+    uint64_t            progress_  = 0;   // cycle of the last handshake
+
+    // Cycle watchdog: pending work with no handshake for this long is a hang
+    static constexpr uint64_t kWatchdog = 20000;
 
     Scaling scaling_;
 
@@ -618,6 +622,7 @@ public:
         info_hold_ = false;
         committed_ = 0;
         out_blk_   = 0;
+        progress_  = cycle_;
     }
 
     void step() {
@@ -679,6 +684,15 @@ public:
 
         if (resid_fire) check_block();
         if (top_->range_err) ++range_cnt_;
+
+        if (wr_fire || info_fire || close_now || resid_fire || idle()) progress_ = cycle_;
+        if (cycle_ - progress_ > kWatchdog) {
+            std::printf("error: watchdog, no handshake for %llu cycles at cycle %llu, %zu slots %zu records "
+                        "%zu macroblocks pending\n",
+                        (unsigned long long)kWatchdog, (unsigned long long)cycle_, slots_.size(), infos_.size(),
+                        expect_.size());
+            std::exit(1);
+        }
 
         tick();
 

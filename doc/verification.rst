@@ -640,11 +640,13 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF in ``ids_ipr`` and ``ids_dbf``
-     - Not built. Pair-aware intra neighbours and mixed frame and field edge
-       filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
-       ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
+   * - MBAFF in ``ids_ipr`` and ``ids_mbp``
+     - Not built in ``ids_ipr``, which lacks pair-aware intra neighbours, so
+       ``mbaff`` and ``mbaff-small`` stop on the ``ids_ipr`` raster-order
+       assertion in their first picture. ``ids_mbp`` handles MBAFF P and I
        slices but flags direct macroblocks of MBAFF B slices as unsupported.
+       ``ids_dbf`` filters MBAFF frames against the reference model in
+       ``test-dbf`` but has not yet run in a top-level MBAFF decode.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -667,6 +669,9 @@ Each line gives the reason.
        has no cycle watchdog on some waits, M18 survived because the
        ``ids_mbp`` test sends no record past the picture's last macroblock,
        and M15 was shown equivalent by an eqy proof that is not committed.
+       M09 and M21 left the table when ``ids_dbf`` was restructured for MBAFF,
+       because their lines are gone, so ``ids_dbf`` has no mutant until a
+       later draw adds rows.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

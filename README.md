@@ -59,12 +59,13 @@ says otherwise.
   DC transforms, one 4x4 block per cycle in the large build.
 - A set-associative reference cache with partition-sized fetch and clamping,
   six-tap and bilinear interpolation, explicit and implicit weighting.
-- Every intra mode with the 8x8 reference filter, reconstruction, and
-  deblocking of frame macroblocks in every deblocking mode.
+- Every intra mode with the 8x8 reference filter and reconstruction.
+- Deblocking of progressive and MBAFF frames in every deblocking mode,
+  including edges between frame and field macroblock pairs.
 
 Not built yet: the row spill engine of the small build (which therefore
-decodes pictures up to 256 pixels wide), MBAFF in intra prediction and
-deblocking, and timing closure beyond the CABAC arithmetic engine. The full
+decodes pictures up to 256 pixels wide), MBAFF in intra prediction and in
+B direct prediction, and timing closure beyond the CABAC arithmetic engine. The full
 list is in `doc/verification.rst`, section 8.
 
 ## Measured results

@@ -438,20 +438,26 @@ edges. Beside a frame pair the upper half of the left pair is final after the
 top macroblock and leaves then, and the rest after the bottom one. The line
 store is written with the left pair in the same step.
 
-The cycles per macroblock measured by ``make test-dbf-large`` without stalls
-are listed below.
+The cycles per macroblock measured by ``make test-dbf-large`` and ``make
+test-dbf-small`` without stalls are listed below, against budgets of 60 and
+240.
 
 .. list-table::
    :header-rows: 1
 
    * - Picture
-     - Cycles per macroblock
-   * - progressive, 256 x 2 macroblocks (random parameters)
+     - Large build
+     - Small build
+   * - progressive, 256 x 2 (small build 16 x 2) macroblocks, random
+       parameters
      - 54.6
+     - 103.6
    * - progressive x264 stream, 11 x 9 macroblocks
      - 55.4
+     - 102.5
    * - MBAFF x264 streams, 8 x 4 to 10 x 6 macroblocks
      - 56.0 to 59.0
+     - 103.4 to 105.8
 
 7. Errors and concealment
 =========================

@@ -424,8 +424,9 @@ edge of a field macroblock gets 3. The vertical motion limit of field
 macroblocks is 4 in quarter frame samples, which is 2 in the field vectors
 the unit receives. References are compared as pictures: slot and parity, so
 that the two fields of one frame differ. Left-edge lines get their own bS,
-because beside a pair of the other kind each line has its own p block, and the
-chroma lines of the left edge take the bS of the luma row the standard names.
+because beside a pair of the other kind each line has its own p block. Chroma
+line k of the left edge takes the bS of luma row 2k in a field macroblock
+beside a frame pair and of luma row 4 x (k / 2) + (k mod 2) otherwise.
 qPav and the indices of clause 8.7.2.2 use the QP of the p macroblock of each
 op, which with the parity grouping is one macroblock per op.
 disable_deblocking_filter_idc 2 tests the slice of the left pair or the

@@ -9,6 +9,7 @@ module ids_ipr_chk
 ) (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     mbaff,
     input logic                     info_valid,
     input logic                     info_ready,
     input mb_info_t                 info_info,
@@ -75,27 +76,45 @@ module ids_ipr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       resid_valid && !resid_coded && !resid_pcm |-> resid_res == '0);
 
-  // The line store and the left column assume raster order
+  // The line store and the left column assume raster order, of pairs in
+  // MBAFF pictures
   logic [MB_X_W-1:0] prev_x;
   logic [MB_Y_W-1:0] prev_y;
   logic              prev_last;
+  logic              prev_field;
+  logic              next_in_row;
+  logic              next_row;
+  logic              next_pair;
+  logic              next_pair_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prev_last <= 1'b1;
     end else if (info_valid && info_ready) begin
-      prev_x    <= info_info.mb_x;
-      prev_y    <= info_info.mb_y;
-      prev_last <= info_info.last;
+      prev_x     <= info_info.mb_x;
+      prev_y     <= info_info.mb_y;
+      prev_last  <= info_info.last;
+      prev_field <= info_info.field;
     end
   end
+
+  assign next_in_row   = (info_info.mb_x == prev_x + 1'b1) && (info_info.mb_y == prev_y);
+  assign next_row      = (info_info.mb_x == '0) && (info_info.mb_y == prev_y + 1'b1);
+  assign next_pair     = (info_info.mb_x == prev_x + 1'b1) && (info_info.mb_y == prev_y - 1'b1);
+  assign next_pair_row = (info_info.mb_x == '0) && (info_info.mb_y == prev_y + 1'b1);
 
   a_raster_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       info_valid && info_ready |->
       prev_last ? (info_info.mb_x == '0 && info_info.mb_y == '0) :
-      ((info_info.mb_x == prev_x + 1'b1 && info_info.mb_y == prev_y) ||
-       (info_info.mb_x == '0 && info_info.mb_y == prev_y + 1'b1)));
+      !mbaff ? (next_in_row || next_row) :
+      !prev_y[0] ? (info_info.mb_x == prev_x && info_info.mb_y == prev_y + 1'b1 && info_info.bottom) :
+      ((next_pair || next_pair_row) && !info_info.bottom));
+
+  // Both macroblocks of a pair share the pair's column and field mode
+  a_pair_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_valid && info_ready && mbaff && info_info.bottom |-> info_info.field == prev_field);
 
   a_line_store_width :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -207,6 +226,7 @@ bind ids_ipr ids_ipr_chk #(
 ) u_ipr_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .mbaff        (mbaff),
     .info_valid   (info.valid),
     .info_ready   (info.ready),
     .info_info    (info.info),

@@ -21,9 +21,8 @@ module ids_ipr
   // ==========================================================================
   localparam int unsigned LS_COLS = line_store_mbs(SMALL);
   localparam int unsigned LS_COL_W = $clog2(LS_COLS);
-  localparam int unsigned LS_DEPTH = 2 * LS_COLS;
-  localparam int unsigned LS_ADDR_W = LS_COL_W + 1;
-  localparam int unsigned LS_WIDTH = 256;
+  localparam int unsigned LS_ROW_W = 256;
+  localparam int unsigned LS_WIDTH = 2 * LS_ROW_W;
   localparam int unsigned EDGE_N = 27;
   localparam int unsigned PLANE_W = 20;
   localparam int unsigned SLOPE_W = 14;
@@ -50,11 +49,21 @@ module ids_ipr
     KIND_PCM
   } kind_e;
 
-  // The picture context is not needed for frame pictures
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_pic;
-  assign unused_pic = pic.active;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Line store row: luma 0..15, then Cb 0..7 and Cr 0..7
+  typedef struct packed {
+    logic [1:0][7:0][7:0] chroma;
+    logic [15:0][7:0]     luma;
+  } ls_row_t;
+
+  // Right-hand samples of both line store rows of one column
+  typedef struct packed {
+    logic [1:0][7:0] chroma;
+    logic [7:0]      luma;
+  } ls_end_t;
+
+  logic mbaff;
+
+  assign mbaff = pic.params.mbaff;
 
   // ==========================================================================
   // Input queues
@@ -109,31 +118,49 @@ module ids_ipr
   // ==========================================================================
   // Macroblock sequence
   // ==========================================================================
-  state_e                   state;
+  state_e                  state;
 
   // The record also carries fields for the other back-end units
   /* verilator lint_off UNUSEDSIGNAL */
-  mb_info_t                 cur;
+  mb_info_t                cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [    BLK_W-1:0] blk_idx;
-  logic     [          1:0] setup_count;
-  logic                     top_arrive;
-  logic                     issue;
-  logic                     s1_valid;
-  logic                     s2_valid;
-  logic                     cur_nxn;
-  logic                     cur_load;
-  logic                     ls_wr_en;
-  logic                     ls_rd_en;
-  logic     [LS_ADDR_W-1:0] ls_rd_addr;
-  logic     [ LS_WIDTH-1:0] ls_rd_data;
-  logic     [ LS_WIDTH-1:0] ls_wr_data;
-  logic     [ LS_COL_W-1:0] cur_col;
+  logic     [   BLK_W-1:0] blk_idx;
+  logic     [         1:0] setup_count;
+  logic                    top_arrive;
+  logic                    issue;
+  logic                    s1_valid;
+  logic                    s2_valid;
+  logic                    cur_nxn;
+  logic                    cur_load;
+  logic                    mb_done;
+  logic                    pair_first;
+  logic                    pair_last;
+  logic                    frame_bottom;
+  logic                    upper_row;
+  logic                    ls_wr_en;
+  logic                    ls_rd_en;
+  logic     [LS_COL_W-1:0] ls_rd_addr;
+  logic     [LS_WIDTH-1:0] ls_rd_data;
+  ls_row_t                 ls_rd_row;
+  ls_row_t                 ls_rd_upper;
+  ls_row_t                 ls_rd_sel;
+  ls_row_t                 ls_wr_row;
+  ls_row_t                 ls_wr_upper;
+  logic     [LS_COL_W-1:0] cur_col;
 
   assign info.ready = (state == S_IDLE);
   assign cur_nxn    = (cur.mb_class == MBC_I_NXN);
   assign cur_load   = info.info.intra && (info.info.mb_class != MBC_I_PCM);
   assign cur_col    = cur.mb_x[LS_COL_W-1:0];
+  assign mb_done    = (state == S_DRAIN) && !s1_valid && !s2_valid;
+
+  // MBAFF pair position. A frame bottom macroblock takes its top row from
+  // the top macroblock of its own pair, and a top field macroblock takes
+  // the upper of the two line store rows.
+  assign pair_first   = !mbaff || !cur.bottom;
+  assign pair_last    = !mbaff || cur.bottom;
+  assign frame_bottom = mbaff && !cur.field && cur.bottom;
+  assign upper_row    = mbaff && cur.field && !cur.bottom;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,23 +202,27 @@ module ids_ipr
   // ==========================================================================
   // Line store of unfiltered bottom rows
   // ==========================================================================
-  // One word per MB column: luma bytes 0..15, then Cb 0..7 and Cr 0..7. The
-  // upper half of the array holds the second row of MBAFF pair rows. Every
-  // macroblock reads its top word, including inter ones, because the
-  // top-left sample of the next macroblock exists only there until this
-  // macroblock overwrites it.
-  assign ls_rd_en = ((state == S_IDLE) && info.valid) || (state == S_RD_RIGHT);
-  assign ls_wr_en = (state == S_DRAIN) && !s1_valid && !s2_valid;
-  assign ls_rd_addr = (state == S_IDLE) ? {1'b0, info.info.mb_x[LS_COL_W-1:0]} : {1'b0, cur_col + 1'b1};
+  // One word per MB column holds the last two picture rows of the pair row
+  // above, the lower row in the low half. Progressive pictures use only the
+  // lower row. A pair writes its word after its bottom macroblock, so both
+  // macroblocks of the pair read the same word. Every macroblock reads its
+  // top word, including inter ones, because the top-left samples of the next
+  // pair exist only there until this pair overwrites them.
+  assign ls_rd_en    = ((state == S_IDLE) && info.valid) || (state == S_RD_RIGHT);
+  assign ls_wr_en    = mb_done && pair_last;
+  assign ls_rd_addr  = (state == S_IDLE) ? info.info.mb_x[LS_COL_W-1:0] : cur_col + 1'b1;
+  assign ls_rd_row   = ls_rd_data[LS_ROW_W-1:0];
+  assign ls_rd_upper = ls_rd_data[LS_WIDTH-1:LS_ROW_W];
+  assign ls_rd_sel   = upper_row ? ls_rd_upper : ls_rd_row;
 
   ids_ram_1r1w #(
       .WIDTH(LS_WIDTH),
-      .DEPTH(LS_DEPTH)
+      .DEPTH(LS_COLS)
   ) u_line (
       .clk    (clk),
       .wr_en  (ls_wr_en),
-      .wr_addr({1'b0, cur_col}),
-      .wr_data(ls_wr_data),
+      .wr_addr(cur_col),
+      .wr_data({ls_wr_upper, ls_wr_row}),
       .rd_en  (ls_rd_en),
       .rd_addr(ls_rd_addr),
       .rd_data(ls_rd_data)
@@ -200,36 +231,169 @@ module ids_ipr
   // ==========================================================================
   // Neighbour registers of the current macroblock
   // ==========================================================================
-  logic [15:0][7:0]      nb_top;
-  logic [ 7:0][7:0]      nb_topright;
-  logic [15:0][7:0]      nb_left;
-  logic [ 7:0]           nb_corner;
-  logic [ 1:0][7:0][7:0] nb_top_c;
-  logic [ 1:0][7:0][7:0] nb_left_c;
-  logic [ 1:0][7:0]      nb_corner_c;
-  logic [15:0][7:0]      row_buf;
-  logic [15:0][7:0]      col_buf;
-  logic [15:0][7:0]      corner_buf;
-  logic [ 1:0][7:0][7:0] row_buf_c;
-  logic [ 1:0][7:0][7:0] col_buf_c;
+  // Unavailable neighbours read as 128. Left samples keep their own
+  // availability per row, because beside an MBAFF pair of one intra and one
+  // inter macroblock under constrained intra prediction the rows of one
+  // column can differ.
+  logic    [15:0][ 7:0]      nb_top;
+  logic    [ 7:0][ 7:0]      nb_topright;
+  logic    [15:0][ 7:0]      nb_left;
+  logic    [15:0]            nb_left_ok;
+  logic    [15:0][ 7:0]      nb_left_mb;
+  logic                      nb_left_mb_ok;
+  logic    [ 7:0]            nb_corner;
+  logic    [ 1:0][ 7:0][7:0] nb_top_c;
+  logic    [ 1:0][ 7:0][7:0] nb_left_c;
+  logic    [ 1:0]            nb_left_c_ok;
+  logic    [ 1:0][ 7:0]      nb_corner_c;
+  logic    [15:0][ 7:0]      row_buf;
+  logic    [15:0][ 7:0]      row_prev_buf;
+  logic    [15:0][ 7:0]      col_buf;
+  logic    [15:0][ 7:0]      corner_buf;
+  logic    [ 1:0][ 7:0][7:0] row_buf_c;
+  logic    [ 1:0][ 7:0][7:0] row_prev_buf_c;
+  logic    [ 1:0][ 7:0][7:0] col_buf_c;
 
-  always_ff @(posedge clk) begin
-    if (state == S_IDLE && info.valid) begin
-      nb_left   <= col_buf;
-      nb_left_c <= col_buf_c;
-    end
-    if (top_arrive) begin
-      nb_corner      <= nb_top[15];
-      nb_corner_c[0] <= nb_top_c[0][7];
-      nb_corner_c[1] <= nb_top_c[1][7];
-      nb_top         <= ls_rd_data[127:0];
-      nb_top_c[0]    <= ls_rd_data[191:128];
-      nb_top_c[1]    <= ls_rd_data[255:192];
-    end
-    if (state == S_SETUP && setup_count == '0) nb_topright <= ls_rd_data[63:0];
+  // Left pair column in picture rows, and the top macroblock of this pair
+  logic    [31:0][ 7:0]      left_col;
+  logic    [ 1:0][15:0][7:0] left_col_c;
+  logic    [15:0][ 7:0]      pair_col;
+  logic    [ 1:0][ 7:0][7:0] pair_col_c;
+  ls_row_t                   pair_row;
+
+  // Right-hand samples of the line store word above, this pair's and the
+  // left pair's
+  ls_end_t [ 1:0]            end_above;
+  ls_end_t [ 1:0]            end_corner;
+  ls_end_t                   end_sel;
+
+  function automatic ls_end_t row_end(input ls_row_t row);
+    ls_end_t value;
+    value.luma      = row.luma[15];
+    value.chroma[0] = row.chroma[0][7];
+    value.chroma[1] = row.chroma[1][7];
+    return value;
+  endfunction
+
+  always_comb begin
+    if (pair_first) end_sel = upper_row ? end_above[1] : end_above[0];
+    else end_sel = upper_row ? end_corner[1] : end_corner[0];
   end
 
-  assign ls_wr_data = {row_buf_c[1], row_buf_c[0], row_buf};
+  always_ff @(posedge clk) begin
+    if (top_arrive && pair_first) begin
+      end_corner   <= end_above;
+      end_above[0] <= row_end(ls_rd_row);
+      end_above[1] <= row_end(ls_rd_upper);
+    end
+  end
+
+  // Top row and corner
+  always_ff @(posedge clk) begin
+    if (top_arrive) begin
+      if (frame_bottom) begin
+        nb_top         <= row_buf;
+        nb_top_c       <= row_buf_c;
+        nb_corner      <= cur.avail.d ? left_col[15] : 8'd128;
+        nb_corner_c[0] <= cur.avail.d ? left_col_c[0][7] : 8'd128;
+        nb_corner_c[1] <= cur.avail.d ? left_col_c[1][7] : 8'd128;
+      end else begin
+        nb_top         <= cur.avail.b ? ls_rd_sel.luma : {16{8'd128}};
+        nb_top_c       <= cur.avail.b ? ls_rd_sel.chroma : {16{8'd128}};
+        nb_corner      <= cur.avail.d ? end_sel.luma : 8'd128;
+        nb_corner_c[0] <= cur.avail.d ? end_sel.chroma[0] : 8'd128;
+        nb_corner_c[1] <= cur.avail.d ? end_sel.chroma[1] : 8'd128;
+      end
+    end
+    if (state == S_SETUP && setup_count == '0) nb_topright <= ls_rd_sel.luma[7:0];
+  end
+
+  // Left column. Row y of a field macroblock is picture row 2y of the pair,
+  // plus one in the bottom field. A left field pair holds its even picture
+  // rows in its top macroblock, a left frame pair its upper 16 rows.
+  always_ff @(posedge clk) begin
+    logic [4:0] row;
+    logic [3:0] row_c;
+    logic [15:0] row_ok;
+    logic [1:0][3:0] half_ok;
+    logic field;
+    logic bottom;
+    if (top_arrive) begin
+      field  = mbaff && cur.field;
+      bottom = mbaff && cur.bottom;
+      for (int y = 0; y < 16; y++) begin
+        row       = field ? {4'(y), bottom} : {bottom, 4'(y)};
+        row_ok[y] = (cur.avail.a_field ? row[0] : row[4]) ? cur.avail.a_bot : cur.avail.a_top;
+        nb_left[y] <= left_col[row];
+      end
+      for (int y = 0; y < 8; y++) begin
+        row_c = field ? {3'(y), bottom} : {bottom, 3'(y)};
+        half_ok[y/4][y%4]       = (cur.avail.a_field ? row_c[0] : row_c[3]) ? cur.avail.a_bot :
+            cur.avail.a_top;
+        nb_left_c[0][y] <= left_col_c[0][row_c];
+        nb_left_c[1][y] <= left_col_c[1][row_c];
+      end
+      nb_left_ok    <= row_ok;
+      nb_left_mb_ok <= &row_ok;
+      for (int h = 0; h < 2; h++) begin
+        nb_left_c_ok[h] <= &half_ok[h];
+        if (!(&half_ok[h])) begin
+          for (int y = 0; y < 4; y++) begin
+            nb_left_c[0][4*h+y] <= 8'd128;
+            nb_left_c[1][4*h+y] <= 8'd128;
+          end
+        end
+      end
+    end
+  end
+
+  assign nb_left_mb = nb_left_mb_ok ? nb_left : {16{8'd128}};
+
+  // Pair column and rows, written once the macroblock has drained
+  always_ff @(posedge clk) begin
+    if (mb_done) begin
+      if (!pair_last) begin
+        pair_col        <= col_buf;
+        pair_col_c      <= col_buf_c;
+        pair_row.luma   <= row_buf;
+        pair_row.chroma <= row_buf_c;
+      end else begin
+        for (int y = 0; y < 16; y++) begin
+          if (mbaff && cur.field) begin
+            left_col[2*y]   <= pair_col[y];
+            left_col[2*y+1] <= col_buf[y];
+          end else begin
+            left_col[y]    <= mbaff ? pair_col[y] : col_buf[y];
+            left_col[16+y] <= col_buf[y];
+          end
+        end
+        for (int c = 0; c < 2; c++) begin
+          for (int y = 0; y < 8; y++) begin
+            if (mbaff && cur.field) begin
+              left_col_c[c][2*y]   <= pair_col_c[c][y];
+              left_col_c[c][2*y+1] <= col_buf_c[c][y];
+            end else begin
+              left_col_c[c][y]   <= mbaff ? pair_col_c[c][y] : col_buf_c[c][y];
+              left_col_c[c][8+y] <= col_buf_c[c][y];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A field pair's upper row is the last row of its top macroblock, a frame
+  // pair's the second last row of its bottom macroblock.
+  always_comb begin
+    ls_wr_row.luma   = row_buf;
+    ls_wr_row.chroma = row_buf_c;
+    if (mbaff && cur.field) begin
+      ls_wr_upper = pair_row;
+    end else begin
+      ls_wr_upper.luma   = row_prev_buf;
+      ls_wr_upper.chroma = row_prev_buf_c;
+    end
+  end
 
   // ==========================================================================
   // DC and plane parameters
@@ -246,10 +410,11 @@ module ids_ipr
 
   ids_ipr_setup u_setup (
       .clk        (clk),
-      .avail_a    (cur.avail.a_top),
+      .avail_a    (nb_left_mb_ok),
+      .avail_a_c  (nb_left_c_ok),
       .avail_b    (cur.avail.b),
       .nb_top     (nb_top),
-      .nb_left    (nb_left),
+      .nb_left    (nb_left_mb),
       .nb_corner  (nb_corner),
       .nb_top_c   (nb_top_c),
       .nb_left_c  (nb_left_c),
@@ -305,7 +470,7 @@ module ids_ipr
   ids_ipr_gather u_gather (
       .size8      (size8),
       .blk        (blk_idx[3:0]),
-      .avail_a    (cur.avail.a_top),
+      .avail_a    (nb_left_ok),
       .avail_b    (cur.avail.b),
       .avail_c    (cur.avail.c),
       .avail_d    (cur.avail.d),
@@ -399,7 +564,7 @@ module ids_ipr
       .i16_mode   (cur.i16_mode),
       .chroma_mode(cur.chroma_mode),
       .nb_top     (nb_top),
-      .nb_left    (nb_left),
+      .nb_left    (nb_left_mb),
       .nb_top_c   (nb_top_c),
       .nb_left_c  (nb_left_c),
       .dc16       (dc16),
@@ -466,15 +631,17 @@ module ids_ipr
         bx = {s2_blk[2], s2_blk[0]};
         by = {s2_blk[3], s2_blk[1]};
         for (int i = 0; i < 4; i++) begin
-          row_buf[4'({bx, 2'(i)})] <= recon_pix[12+i];
-          col_buf[4'({by, 2'(i)})] <= recon_pix[4*i+3];
+          row_buf[4'({bx, 2'(i)})]      <= recon_pix[12+i];
+          row_prev_buf[4'({bx, 2'(i)})] <= recon_pix[8+i];
+          col_buf[4'({by, 2'(i)})]      <= recon_pix[4*i+3];
         end
         corner_buf[{by, bx}] <= recon_pix[15];
       end else begin
         comp = s2_blk[2];
         for (int i = 0; i < 4; i++) begin
-          row_buf_c[comp][3'({s2_blk[0], 2'(i)})] <= recon_pix[12+i];
-          col_buf_c[comp][3'({s2_blk[1], 2'(i)})] <= recon_pix[4*i+3];
+          row_buf_c[comp][3'({s2_blk[0], 2'(i)})]      <= recon_pix[12+i];
+          row_prev_buf_c[comp][3'({s2_blk[0], 2'(i)})] <= recon_pix[8+i];
+          col_buf_c[comp][3'({s2_blk[1], 2'(i)})]      <= recon_pix[4*i+3];
         end
       end
     end

@@ -9,7 +9,7 @@ module ids_ipr_gather
 ) (
     input  logic                   size8,
     input  logic [       3:0]      blk,
-    input  logic                   avail_a,
+    input  logic [      15:0]      avail_a,
     input  logic                   avail_b,
     input  logic                   avail_c,
     input  logic                   avail_d,
@@ -38,10 +38,22 @@ module ids_ipr_gather
 
   // Above-right of blocks 3, 7, 11, 13 and 15 is not yet decoded or lies in
   // the macroblock to the right.
+  // Left rows carry their own availability, and a block's left edge is
+  // available only if all its rows are.
+  logic [3:0] left_rows_ok;
+  logic       left_row_above_ok;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) left_rows_ok[k] = &avail_a[4*k+:4];
+    left_row_above_ok = (by == 2'd0) ? avail_d : avail_a[4'({by, 2'b00})-4'd1];
+  end
+
   always_comb begin
     top_avail = (by == 2'd0) ? avail_b : 1'b1;
-    left_avail = (bx == 2'd0) ? avail_a : 1'b1;
-    corner_avail = (by == 2'd0) ? ((bx == 2'd0) ? avail_d : avail_b) : ((bx == 2'd0) ? avail_a : 1'b1);
+    if (bx != 2'd0) left_avail = 1'b1;
+    else if (size8) left_avail = left_rows_ok[by] && left_rows_ok[by+2'd1];
+    else left_avail = left_rows_ok[by];
+    corner_avail = (bx == 2'd0) ? left_row_above_ok : ((by == 2'd0) ? avail_b : 1'b1);
     if (size8) begin
       case (blk[3:2])
         2'd0:    right_avail = avail_b;
@@ -76,7 +88,7 @@ module ids_ipr_gather
       top[i] = above[5'({bx, 2'b00})+5'(i)];
     end
     for (int j = 0; j < 8; j++) begin
-      left[j] = beside[4'({by, 2'b00})+4'(j)];
+      left[j] = left_avail ? beside[4'({by, 2'b00})+4'(j)] : 8'd128;
     end
 
     // Top-right substitution by the last top sample
@@ -89,6 +101,7 @@ module ids_ipr_gather
     end else begin
       corner = (bx == 2'd0) ? nb_left[4'({by, 2'b00})-4'd1] : corner_buf[4'({by-2'd1, bx-2'd1})];
     end
+    if (!corner_avail) corner = 8'd128;
   end
 
   // ==========================================================================

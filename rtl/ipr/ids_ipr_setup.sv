@@ -13,6 +13,7 @@ module ids_ipr_setup
 ) (
     input  logic                          clk,
     input  logic                          avail_a,
+    input  logic [ 1:0]                   avail_a_c,
     input  logic                          avail_b,
     input  logic [15:0][        7:0]      nb_top,
     input  logic [15:0][        7:0]      nb_left,
@@ -103,11 +104,12 @@ module ids_ipr_setup
       left_hi = 10'(nb_left_c[c][4]) + 10'(nb_left_c[c][5]) + 10'(nb_left_c[c][6]) +
           10'(nb_left_c[c][7]);
 
-      // Corner blocks use both edges, the others prefer their own edge
-      dc_c[c][0] <= dc4(avail_a, avail_b, left_lo, top_lo);
-      dc_c[c][1] <= dc4(!avail_b && avail_a, avail_b, left_lo, top_hi);
-      dc_c[c][2] <= dc4(avail_a, !avail_a && avail_b, left_hi, top_lo);
-      dc_c[c][3] <= dc4(avail_a, avail_b, left_hi, top_hi);
+      // Corner blocks use both edges, the others prefer their own edge. The
+      // two halves of the left column are available separately.
+      dc_c[c][0] <= dc4(avail_a_c[0], avail_b, left_lo, top_lo);
+      dc_c[c][1] <= dc4(!avail_b && avail_a_c[0], avail_b, left_lo, top_hi);
+      dc_c[c][2] <= dc4(avail_a_c[1], !avail_a_c[1] && avail_b, left_hi, top_lo);
+      dc_c[c][3] <= dc4(avail_a_c[1], avail_b, left_hi, top_hi);
     end
   end
 

@@ -3,6 +3,7 @@
 // ============================================================================
 #include "ids_dsp.h"
 #include "ids_tables.h"
+#include <algorithm>
 #include <cstdlib>
 
 namespace ids {
@@ -185,9 +186,12 @@ void intra_pred_nxn(IntraRefs refs, int n, int mode, uint8_t *pred, int stride) 
     if (refs.top_ok && !refs.topright_ok)
         for (int x = n; x < 2 * n; ++x) top[x] = top[n - 1];
 
-    // reference filter for 8x8 (clause 8.3.2.2.1)
+    // reference filter for 8x8 (clause 8.3.2.2.1); a part that is not
+    // available stays 128, as it entered
     if (n == 8) {
-        int t[17] = {0}, l[9] = {0};
+        int t[17], l[9];
+        std::fill(t, t + 17, 128);
+        std::fill(l, l + 9, 128);
         int *tf = t + 1, *lf = l + 1;
         if (refs.top_ok) {
             tf[0] = refs.topleft_ok ? (top[-1] + 2 * top[0] + top[1] + 2) >> 2 : (3 * top[0] + top[1] + 2) >> 2;

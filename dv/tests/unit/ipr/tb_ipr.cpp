@@ -6,8 +6,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <fstream>
 #include <memory>
 #include <random>
+#include <sstream>
+#include <string>
 #include <vector>
 
 #include "Vtb_ipr.h"
@@ -26,6 +29,7 @@ struct Mb {
     int     modes[16] = {};
     int     i16 = 0, cmode = 0;
     bool    a = false, b = false, c = false, d = false;
+    bool    field = false, bottom = false, a_bot = false, a_field = false, b_field = false;
     int16_t res[24][16] = {};
     bool    coded[24] = {};
     uint8_t pred[24][16] = {};
@@ -339,7 +343,8 @@ void make_mb(Frame &f, Mb &mb, int x, int y, int addr) {
     mb.addr = addr;
     mb.x    = x;
     mb.y    = y;
-    mb.a    = x > 0 && rnd(6) != 0;
+    mb.a     = x > 0 && rnd(6) != 0;
+    mb.a_bot = mb.a;
     mb.b    = y > 0 && rnd(6) != 0;
     mb.c    = y > 0 && x < f.w - 1 && rnd(6) != 0;
     mb.d    = x > 0 && y > 0 && rnd(6) != 0;
@@ -532,6 +537,8 @@ class Bench {
             top->info_mb_addr     = mb->addr;
             top->info_mb_x        = mb->x;
             top->info_mb_y        = mb->y;
+            top->info_field       = mb->field;
+            top->info_bottom      = mb->bottom;
             top->info_mb_class    = mb->cls;
             top->info_intra       = mb->intra;
             top->info_transform_8x8 = mb->t8;
@@ -542,7 +549,8 @@ class Bench {
             top->info_chroma_mode = mb->cmode;
             top->info_resid       = mb->resid;
             top->info_last        = mb->last;
-            top->info_avail       = (mb->a ? 1 : 0) | (mb->b ? 2 : 0) | (mb->c ? 4 : 0) | (mb->d ? 8 : 0);
+            top->info_avail       = (mb->a ? 1 : 0) | (mb->b ? 2 : 0) | (mb->c ? 4 : 0) | (mb->d ? 8 : 0) |
+                              (mb->a_bot ? 16 : 0) | (mb->a_field ? 32 : 0) | (mb->b_field ? 64 : 0);
         }
         if (!top->resid_valid && !s.resid.empty() && rnd(100) >= stall_pct) {
             const ResidItem &r = s.resid.front();
@@ -586,9 +594,10 @@ class Bench {
                 std::printf("\n  exp ");
                 for (int k = 0; k < 16; ++k) std::printf("%3d ", int(e.pix[k]));
                 const Mb *m = e.mb;
-                std::printf("\n  mb (%d,%d) class %d t8 %d resid %d avail a%d b%d c%d d%d i16 %d chroma %d mode %d\n",
-                            m->x, m->y, m->cls, m->t8, m->resid, m->a, m->b, m->c, m->d, m->i16, m->cmode,
-                            m->modes[m->t8 ? e.blk & 12 : e.blk & 15]);
+                std::printf("\n  mb (%d,%d) class %d t8 %d resid %d avail a%d/%d b%d c%d d%d i16 %d chroma %d mode %d"
+                            " field %d bottom %d left field %d\n",
+                            m->x, m->y, m->cls, m->t8, m->resid, m->a, m->a_bot, m->b, m->c, m->d, m->i16, m->cmode,
+                            m->modes[m->t8 ? e.blk & 12 : e.blk & 15], m->field, m->bottom, m->a_field);
             }
             ++errors;
         }
@@ -634,7 +643,249 @@ class Bench {
     }
 };
 
+// ============================================================================
+// Reference model traces
+// ============================================================================
+// Macroblock records, residuals, inter predictions and the samples before
+// deblocking of every picture come from the reference model's trace. The
+// intra availability is derived here as ids_mbp derives it, from slices,
+// pair field modes and, under constrained intra prediction, intra flags.
+struct TraceMb {
+    bool seen = false, conceal = false, intra = false, field = false, t8 = false;
+    int  slice = -1, cls = INTER, i16 = 0, cmode = 0;
+    int  modes[16] = {};
+    int  pred[24][16] = {}, res[24][16] = {}, rec[24][16] = {};
+};
+
+struct TracePicture {
+    std::vector<TraceMb> mbs;
+};
+
+int trace_class(const std::string &kind) {
+    if (kind == "I_NxN") return I_NXN;
+    if (kind == "I_16x16") return I_16X16;
+    if (kind == "I_PCM") return I_PCM;
+    if (kind == "P_Skip") return P_SKIP;
+    if (kind == "B_Skip") return B_SKIP;
+    return INTER;
+}
+
+int trace_blk(int plane, int b) { return plane == 0 ? b : 16 + (plane - 1) * 4 + b; }
+
+std::string field_of(const std::string &line, const char *key) {
+    std::string k = std::string(" ") + key + "=";
+    size_t      p = line.find(k);
+    if (p == std::string::npos) return "";
+    p += k.size();
+    return line.substr(p, line.find(' ', p) - p);
+}
+
+bool read_trace(const char *path, int num_mbs, bool &mbaff, std::vector<TracePicture> &pics) {
+    std::ifstream in(path);
+    if (!in) return false;
+    std::string line;
+    TracePicture pic;
+    pic.mbs.resize(size_t(num_mbs));
+    auto at = [&](int addr) -> TraceMb * { return addr >= 0 && addr < num_mbs ? &pic.mbs[size_t(addr)] : nullptr; };
+    while (std::getline(in, line)) {
+        std::istringstream ls(line);
+        std::string        tag;
+        int                addr = -1;
+        ls >> tag;
+        if (tag == "MBAFF") {
+            mbaff = true;
+        } else if (tag == "MB") {
+            ls >> addr;
+            TraceMb *m = at(addr);
+            if (!m) return false;
+            m->seen  = true;
+            m->slice = std::stoi(field_of(line, "slice"));
+            m->cls   = trace_class(field_of(line, "type"));
+            m->intra = m->cls <= I_PCM;
+            m->t8    = field_of(line, "t8x8") == "1";
+            m->i16   = std::stoi(field_of(line, "i16_mode"));
+            m->cmode = std::stoi(field_of(line, "chroma_mode"));
+        } else if (tag == "MBS") {
+            ls >> addr;
+            TraceMb    *m     = at(addr);
+            std::string modes = field_of(line, "ipred");
+            if (!m) return false;
+            for (int k = 0; k < 16 && !modes.empty(); ++k) {
+                size_t used = 0;
+                m->modes[k] = std::stoi(modes, &used);
+                modes       = used < modes.size() ? modes.substr(used + 1) : "";
+            }
+        } else if (tag == "PAIR") {
+            ls >> addr;
+            TraceMb *m = at(addr);
+            if (!m) return false;
+            m->field = field_of(line, "field") == "1";
+        } else if (tag == "CONCEAL") {
+            ls >> addr;
+            TraceMb *m = at(addr);
+            if (!m) return false;
+            m->seen    = true;
+            m->conceal = true;
+        } else if (tag == "PRED" || tag == "RES" || tag == "REC") {
+            int plane = 0, b = 0;
+            ls >> addr >> plane >> b;
+            TraceMb *m = at(addr);
+            if (!m || plane < 0 || plane > 2 || b < 0 || b > 15) return false;
+            int *dst = (tag == "PRED") ? m->pred[trace_blk(plane, b)]
+                       : (tag == "RES") ? m->res[trace_blk(plane, b)]
+                                        : m->rec[trace_blk(plane, b)];
+            for (int k = 0; k < 16; ++k)
+                if (!(ls >> dst[k])) return false;
+        } else if (tag == "PIC") {
+            pics.push_back(pic);
+            pic = TracePicture();
+            pic.mbs.resize(size_t(num_mbs));
+        }
+    }
+    return !pics.empty();
+}
+
+// Macroblock records of one traced picture in decoding order
+void trace_mbs(const TracePicture &tp, int w, bool mbaff, bool constrained, std::vector<Mb> &out) {
+    int  n = int(tp.mbs.size());
+    auto usable = [&](int addr, int cur) {
+        return addr >= 0 && tp.mbs[size_t(addr)].slice == tp.mbs[size_t(cur)].slice;
+    };
+    auto intra_ok = [&](int addr) { return addr >= 0 && (!constrained || tp.mbs[size_t(addr)].intra); };
+    out.assign(size_t(n), Mb());
+    for (int addr = 0; addr < n; ++addr) {
+        const TraceMb &t  = tp.mbs[size_t(addr)];
+        Mb            &mb = out[size_t(addr)];
+        mb.addr           = addr;
+        if (!mbaff) {
+            int x = addr % w, y = addr / w;
+            mb.x  = x;
+            mb.y  = y;
+            int a = x > 0 ? addr - 1 : -1, b = y > 0 ? addr - w : -1;
+            int c = (y > 0 && x < w - 1) ? addr - w + 1 : -1, d = (x > 0 && y > 0) ? addr - w - 1 : -1;
+            mb.a = mb.a_bot = usable(a, addr) && intra_ok(a);
+            mb.b            = usable(b, addr) && intra_ok(b);
+            mb.c            = usable(c, addr) && intra_ok(c);
+            mb.d            = usable(d, addr) && intra_ok(d);
+        } else {
+            int  pair = addr / 2, px = pair % w, py = pair / w;
+            bool top = (addr & 1) == 0, fld = tp.mbs[size_t(addr)].field;
+            auto pair_at = [&](int dx, int dy) {
+                int x = px + dx, y = py + dy;
+                if (x < 0 || x >= w || y < 0) return -1;
+                int p = 2 * (y * w + x);
+                return usable(p, addr) ? p : -1;
+            };
+            int  pa = pair_at(-1, 0), pb = pair_at(0, -1), pc = pair_at(1, -1), pd = pair_at(-1, -1);
+            // Table 6-4: the macroblock of the pair above that holds row -1
+            auto above = [&](int p) {
+                if (p < 0) return -1;
+                if (fld && top && tp.mbs[size_t(p)].field) return p;
+                return p + 1;
+            };
+            mb.x       = px;
+            mb.y       = 2 * py + (addr & 1);
+            mb.field   = fld;
+            mb.bottom  = !top;
+            mb.a       = pa >= 0 && intra_ok(pa);
+            mb.a_bot   = pa >= 0 && intra_ok(pa + 1);
+            mb.a_field = pa >= 0 && tp.mbs[size_t(pa)].field;
+            mb.b_field = pb >= 0 && tp.mbs[size_t(pb)].field;
+            if (!fld && !top) {
+                int d = pa < 0 ? -1 : (tp.mbs[size_t(pa)].field ? pa + 1 : pa);
+                mb.b  = intra_ok(addr - 1);
+                mb.c  = false;
+                mb.d  = intra_ok(d);
+            } else {
+                mb.b = intra_ok(above(pb));
+                mb.c = intra_ok(above(pc));
+                mb.d = intra_ok(above(pd));
+            }
+        }
+        mb.cls   = t.conceal ? CONCEAL : t.cls;
+        mb.intra = !t.conceal && t.intra;
+        mb.t8    = t.t8;
+        mb.i16   = t.i16;
+        mb.cmode = t.cmode;
+        mb.last  = addr == n - 1;
+        for (int k = 0; k < 16; ++k) mb.modes[k] = t.modes[k] & 15;
+        for (int blk = 0; blk < 24; ++blk) {
+            for (int k = 0; k < 16; ++k) {
+                int res = t.conceal ? 0 : t.res[blk][k];
+                if (mb.cls == I_PCM) res = t.pred[blk][k];
+                mb.res[blk][k]    = int16_t(res);
+                mb.pred[blk][k]   = uint8_t(t.conceal ? t.rec[blk][k] : t.pred[blk][k]);
+                mb.expect[blk][k] = uint8_t(t.rec[blk][k]);
+                mb.coded[blk]     = mb.coded[blk] || res != 0 || mb.cls == I_PCM;
+            }
+            mb.resid = mb.resid || mb.coded[blk];
+        }
+    }
+}
+
 }  // namespace
+
+// ============================================================================
+// Trace sequence
+// ============================================================================
+int run_trace(VerilatedContext *ctx, const char *path, int w, int h, bool constrained) {
+    bool                      mbaff = false;
+    std::vector<TracePicture> traced;
+    if (w <= 0 || h <= 0 || !read_trace(path, w * h, mbaff, traced)) {
+        std::printf("ERROR: cannot read trace %s for %dx%d MBs\nFAIL\n", path, w, h);
+        return 1;
+    }
+    std::vector<std::vector<Mb>> pics(traced.size());
+    long                         field_mbs = 0, intra_mbs = 0, mixed_left = 0;
+    for (size_t p = 0; p < traced.size(); ++p) {
+        for (auto &t : traced[p].mbs) {
+            if (!t.seen) {
+                std::printf("ERROR: picture %zu has macroblocks missing from the trace\nFAIL\n", p);
+                return 1;
+            }
+        }
+        trace_mbs(traced[p], w, mbaff, constrained, pics[p]);
+        for (auto &mb : pics[p]) {
+            field_mbs += mb.field;
+            intra_mbs += mb.intra;
+            mixed_left += mb.intra && mb.a != mb.a_bot;
+        }
+    }
+
+    Bench bench(ctx);
+    Stim  stim;
+    long  total_mbs = 0;
+    bench.top->mbaff = mbaff;
+    bench.reset(stim, 4);
+    for (size_t p = 0; p < pics.size(); ++p) {
+        bench.stall_pct = (p % 2) ? 0 : 30;
+        for (auto &mb : pics[p]) stim.add(mb);
+        total_mbs += long(pics[p].size());
+        uint64_t limit = bench.cycles + 400 * pics[p].size() + 1000;
+        while (!stim.expect.empty() && bench.cycles < limit && !ctx->gotFinish()) bench.step(stim, true);
+        if (!stim.expect.empty()) {
+            std::printf("ERROR: picture %zu timed out with %zu blocks outstanding\n", p, stim.expect.size());
+            ++bench.errors;
+            break;
+        }
+    }
+    for (int k = 0; k < 20; ++k) bench.step(stim, true);
+    bench.top->final();
+    if (bench.blocks != total_mbs * 24) {
+        std::printf("ERROR: %ld blocks checked, %ld expected\n", bench.blocks, total_mbs * 24);
+        ++bench.errors;
+    }
+    std::printf("reference trace: %s, %zu pictures, %ld macroblocks (%ld intra, %ld field, %ld intra beside a mixed "
+                "pair), %ld blocks, %d errors\n",
+                mbaff ? "MBAFF" : "frame", pics.size(), total_mbs, intra_mbs, field_mbs, mixed_left, bench.blocks,
+                bench.errors);
+    if (bench.errors || ctx->gotError()) {
+        std::printf("FAIL\n");
+        return 1;
+    }
+    std::printf("PASS\n");
+    return 0;
+}
 
 // ============================================================================
 // Test sequence
@@ -644,10 +895,17 @@ int main(int argc, char **argv) {
     ctx->commandArgs(argc, argv);
     ctx->assertOn(true);
 
-    int small = 0;
-    for (int k = 1; k < argc; ++k)
+    int         small = 0, width = 0, height = 0, constrained = 0;
+    const char *trace = nullptr;
+    for (int k = 1; k < argc; ++k) {
         if (!std::strcmp(argv[k], "+small")) small = 1;
+        if (!std::strncmp(argv[k], "+trace=", 7)) trace = argv[k] + 7;
+        if (!std::strncmp(argv[k], "+width=", 7)) width = std::atoi(argv[k] + 7);
+        if (!std::strncmp(argv[k], "+height=", 8)) height = std::atoi(argv[k] + 8);
+        if (!std::strncmp(argv[k], "+constrained=", 13)) constrained = std::atoi(argv[k] + 13);
+    }
     rng.seed(small ? 0x1b5 : 0x2a7);
+    if (trace) return run_trace(ctx.get(), trace, width, height, constrained != 0);
     int max_w = small ? 16 : 256;
 
     // Pictures of assorted sizes, the widest filling the line store

@@ -9,11 +9,14 @@ module tb_ipr
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic                 mbaff,
     input  logic                 info_valid,
     output logic                 info_ready,
     input  logic [MB_ADDR_W-1:0] info_mb_addr,
     input  logic [   MB_X_W-1:0] info_mb_x,
     input  logic [   MB_Y_W-1:0] info_mb_y,
+    input  logic                 info_field,
+    input  logic                 info_bottom,
     input  logic [          2:0] info_mb_class,
     input  logic                 info_intra,
     input  logic                 info_transform_8x8,
@@ -22,7 +25,7 @@ module tb_ipr
     input  logic [          1:0] info_chroma_mode,
     input  logic                 info_resid,
     input  logic                 info_last,
-    input  logic [          3:0] info_avail,
+    input  logic [          6:0] info_avail,
     input  logic                 resid_valid,
     output logic                 resid_ready,
     input  logic [MB_ADDR_W-1:0] resid_mb_addr,
@@ -49,9 +52,12 @@ module tb_ipr
   ids_recon_if recon ();
 
   // Picture context
-  assign pic.start   = 1'b0;
-  assign pic.active  = 1'b1;
-  assign pic.params  = '0;
+  assign pic.start  = 1'b0;
+  assign pic.active = 1'b1;
+  always_comb begin
+    pic.params       = '0;
+    pic.params.mbaff = mbaff;
+  end
   assign pic.scaling = '0;
   assign pic.desc    = '0;
   assign pic.dpb     = '0;
@@ -62,6 +68,8 @@ module tb_ipr
     info.info.mb_addr       = info_mb_addr;
     info.info.mb_x          = info_mb_x;
     info.info.mb_y          = info_mb_y;
+    info.info.field         = info_field;
+    info.info.bottom        = info_bottom;
     info.info.mb_class      = mb_class_e'(info_mb_class);
     info.info.intra         = info_intra;
     info.info.transform_8x8 = info_transform_8x8;
@@ -71,10 +79,12 @@ module tb_ipr
     info.info.resid         = info_resid;
     info.info.last          = info_last;
     info.info.avail.a_top   = info_avail[0];
-    info.info.avail.a_bot   = info_avail[0];
+    info.info.avail.a_bot   = info_avail[4];
     info.info.avail.b       = info_avail[1];
     info.info.avail.c       = info_avail[2];
     info.info.avail.d       = info_avail[3];
+    info.info.avail.a_field = info_avail[5];
+    info.info.avail.b_field = info_avail[6];
   end
   assign info.valid    = info_valid;
   assign info_ready    = info.ready;

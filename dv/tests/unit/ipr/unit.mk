@@ -15,6 +15,8 @@ test-ipr: test-ipr-large test-ipr-small
 
 test-ipr-large test-ipr-small: test-ipr-%: $(BUILD)/unit/ipr_%/Vtb_ipr
 	$(BUILD)/unit/ipr_$*/Vtb_ipr $(if $(filter small,$*),+small)
+	bash $(IPR_TB_DIR)/trace_test.sh $(BUILD)/unit/ipr_$*/Vtb_ipr $(BUILD)/unit/ipr_trace_$* \
+	  $(if $(filter small,$*),+small)
 
 $(BUILD)/unit/ipr_%/Vtb_ipr: $(IPR_SOURCES) $(IPR_TB_DIR)/tb_ipr.cpp
 	@mkdir -p $(dir $@)

@@ -246,6 +246,56 @@ condition of a frame macroblock beside a field neighbour in MBAFF the standard
 tests ref_idx greater than 1, so the store keeps both "greater than 0" and
 "greater than 1" per partition and list.
 
+4.6 Intra neighbours
+--------------------
+
+``ids_ipr`` predicts and reconstructs each macroblock in its own sample order,
+so a field macroblock is reconstructed in field rows. Placing its rows in the
+frame (clause 8.5.14) is left to ``ids_dbf`` and the write-back. I_PCM samples
+pass through the same path unchanged.
+
+In an MBAFF frame every neighbouring sample that table 6-4 locates turns out to
+be the sample beside or above in the frame, taken in the current macroblock's
+own field for a field macroblock. ``ids_ipr`` therefore keeps its neighbours in
+picture rows and selects them by the current macroblock's position in its pair,
+as listed below. The rows of the pair above are counted from 0 to 31 in the
+frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Current macroblock
+     - Top row and top right
+     - Top left
+     - Left row y
+   * - frame, top
+     - row 31 of the pairs above
+     - row 31 of the pair above left
+     - left pair row y
+   * - frame, bottom
+     - row 15 of its own pair (top macroblock), no top right
+     - left pair row 15
+     - left pair row 16 + y
+   * - field, top
+     - row 30 of the pairs above
+     - row 30 of the pair above left
+     - left pair row 2y
+   * - field, bottom
+     - row 31 of the pairs above
+     - row 31 of the pair above left
+     - left pair row 2y + 1
+
+Chroma follows the same rule with rows 14 and 15 of the pair above and 16 rows
+in the left pair. A left frame pair holds rows 0 to 15 in its top macroblock, a
+left field pair the even rows. Availability comes from ``ids_mbp`` per
+neighbouring macroblock, with the intra flags of both left macroblocks under
+constrained intra prediction. ``ids_ipr`` marks each left row available by the
+macroblock that holds it, so a frame macroblock beside a field pair of one intra
+and one inter macroblock has no available left edge, and a field macroblock
+beside such a frame pair has one half. A block's edge is available only if all
+its samples are, as the standard requires. The value of a sample that is not
+available is given in the interface specification (section 10.2).
+
 5. Pipeline and budgets
 =======================
 
@@ -340,6 +390,21 @@ banks.
 row above. In the large build each is an on-chip RAM indexed by macroblock column.
 In the small build each is a window of 16 columns, which the row spill engine in
 ``ids_axi`` backs with the spill region.
+
+The ``ids_ipr`` line store is one RAM of 512-bit words, one word per macroblock
+column. A word holds the two bottom rows of the pair row above, before
+deblocking: row 31 in bits 255 to 0 and row 30 in bits 511 to 256, each as 16
+luma bytes followed by the 8 Cb and 8 Cr bytes of chroma rows 15 and 14. Row 30
+is the last row of the top macroblock of a field pair, or the second last row of
+the bottom macroblock of a frame pair. Progressive pictures use row 31 only, as
+the last row of the macroblock above. A pair writes its word once its bottom
+macroblock has drained, so both macroblocks of a pair read the same word. Each
+macroblock reads its own column when it starts and, when intra, the next column
+for the top-right samples. The top-left samples of the next pair are kept in
+registers from the word read by this pair, because this pair overwrites that
+word. Registers also hold the left pair's right column in picture rows (32 luma
+and 16 chroma rows per component) and the right column and last row of the
+current pair's top macroblock.
 
 6.4 Co-located motion
 ---------------------

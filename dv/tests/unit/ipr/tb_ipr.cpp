@@ -37,7 +37,8 @@ struct Mb {
 };
 
 struct Frame {
-    int w = 0, h = 0;
+    int  w = 0, h = 0;
+    bool mbaff = false;
     std::vector<uint8_t> plane[3];
     void init(int wm, int hm) {
         w = wm;
@@ -54,6 +55,7 @@ std::mt19937 rng;
 // Mode coverage: [0] 4x4, [1] 8x8, [2] 16x16, [3] chroma
 long g_mode_hits[4][9] = {};
 long g_subst_hits      = 0;
+long g_mixed_hits      = 0;
 int rnd(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng); }
 int rnd_range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 int clip1(int v) { return v < 0 ? 0 : v > 255 ? 255 : v; }
@@ -66,11 +68,30 @@ int blk_of(int x, int y) { return (y / 8) * 8 + (x / 8) * 4 + ((y / 4) & 1) * 2 
 // ============================================================================
 // Neighbour availability (ITU-T H.264, clauses 6.4.11 and 6.4.12)
 // ============================================================================
+// Picture row of row y of a macroblock, y = -1 included. In an MBAFF frame the
+// neighbours of table 6-4 are the samples beside and above in the frame,
+// within the macroblock's own field for a field macroblock.
+int pic_row(const Frame &f, const Mb &mb, int c, int y) {
+    int n = c ? 8 : 16;
+    if (!f.mbaff) return mb.y * n + y;
+    int base = (mb.y >> 1) * 2 * n;
+    return mb.field ? base + mb.bottom + 2 * y : base + mb.bottom * n + y;
+}
+
+// Left sample of row y: the left pair's top or bottom macroblock holds it
+bool left_avail(const Frame &f, const Mb &mb, int c, int y) {
+    int n = c ? 8 : 16;
+    if (!f.mbaff) return mb.a;
+    int  r   = pic_row(f, mb, c, y) - (mb.y >> 1) * 2 * n;
+    bool bot = mb.a_field ? (r & 1) != 0 : r >= n;
+    return bot ? mb.a_bot : mb.a;
+}
+
 // A sample inside the current macroblock is available once the block holding
 // it has been decoded.
-bool luma_avail(const Mb &mb, int xn, int yn, int cur_blk, bool size8) {
+bool luma_avail(const Frame &f, const Mb &mb, int xn, int yn, int cur_blk, bool size8) {
     if (xn < 0 && yn < 0) return mb.d;
-    if (xn < 0) return yn < 16 && mb.a;
+    if (xn < 0) return yn < 16 && left_avail(f, mb, 0, yn);
     if (yn < 0) return xn < 16 ? mb.b : mb.c;
     if (xn > 15 || yn > 15) return false;
     int n = blk_of(xn, yn);
@@ -219,7 +240,8 @@ bool nxn_legal(const Nbr &p, int mode) {
 // Intra 16x16 and chroma prediction (clauses 8.3.3 and 8.3.4)
 // ============================================================================
 struct MbNbr {
-    int top[16] = {}, left[16] = {}, corner = 0;
+    int  top[16] = {}, left[16] = {}, corner = 0;
+    bool top_ok = false, left_ok[2] = {false, false};
 };
 
 int plane_pred(const MbNbr &p, int n, int x, int y) {
@@ -247,9 +269,10 @@ int pred_16x16(const MbNbr &p, const Mb &mb, int x, int y) {
             st += p.top[k];
             sl += p.left[k];
         }
-        if (mb.a && mb.b) return (st + sl + 16) >> 5;
-        if (mb.a) return (sl + 8) >> 4;
-        if (mb.b) return (st + 8) >> 4;
+        bool a = p.left_ok[0] && p.left_ok[1];
+        if (a && p.top_ok) return (st + sl + 16) >> 5;
+        if (a) return (sl + 8) >> 4;
+        if (p.top_ok) return (st + 8) >> 4;
         return 128;
     }
     default: return plane_pred(p, 16, x, y);
@@ -264,16 +287,17 @@ int pred_chroma(const MbNbr &p, const Mb &mb, int x, int y) {
             st += p.top[xo + k];
             sl += p.left[yo + k];
         }
+        bool a = p.left_ok[yo / 4], b = p.top_ok;
         if ((xo == 0 && yo == 0) || (xo > 0 && yo > 0)) {
-            if (mb.a && mb.b) return (st + sl + 4) >> 3;
-            if (mb.a) return (sl + 2) >> 2;
-            if (mb.b) return (st + 2) >> 2;
+            if (a && b) return (st + sl + 4) >> 3;
+            if (a) return (sl + 2) >> 2;
+            if (b) return (st + 2) >> 2;
         } else if (xo > 0) {
-            if (mb.b) return (st + 2) >> 2;
-            if (mb.a) return (sl + 2) >> 2;
+            if (b) return (st + 2) >> 2;
+            if (a) return (sl + 2) >> 2;
         } else {
-            if (mb.a) return (sl + 2) >> 2;
-            if (mb.b) return (st + 2) >> 2;
+            if (a) return (sl + 2) >> 2;
+            if (b) return (st + 2) >> 2;
         }
         return 128;
     }
@@ -307,11 +331,12 @@ void random_residual(Mb &mb, int blk) {
 void gather_nxn(Frame &f, const Mb &mb, int blk, bool size8, Nbr &p) {
     int n  = size8 ? 8 : 4;
     int x0 = blk_x(blk), y0 = blk_y(blk);
-    auto s = [&](int xn, int yn) { return f.at(0, mb.x * 16 + xn, mb.y * 16 + yn); };
-    p.top_ok    = luma_avail(mb, x0, y0 - 1, blk, size8);
-    p.right_ok  = luma_avail(mb, x0 + n, y0 - 1, blk, size8);
-    p.left_ok   = luma_avail(mb, x0 - 1, y0, blk, size8);
-    p.corner_ok = luma_avail(mb, x0 - 1, y0 - 1, blk, size8);
+    auto s = [&](int xn, int yn) { return f.at(0, mb.x * 16 + xn, pic_row(f, mb, 0, yn)); };
+    p.top_ok    = luma_avail(f, mb, x0, y0 - 1, blk, size8);
+    p.right_ok  = luma_avail(f, mb, x0 + n, y0 - 1, blk, size8);
+    p.left_ok   = true;
+    for (int k = 0; k < n; ++k) p.left_ok = p.left_ok && luma_avail(f, mb, x0 - 1, y0 + k, blk, size8);
+    p.corner_ok = luma_avail(f, mb, x0 - 1, y0 - 1, blk, size8);
     for (int k = 0; k < n; ++k) {
         if (p.top_ok) p.top[k] = s(x0 + k, y0 - 1);
         if (p.right_ok) p.top[n + k] = s(x0 + n + k, y0 - 1);
@@ -327,27 +352,34 @@ void store_block(Frame &f, Mb &mb, int blk, const int pred[4][4]) {
     int c  = blk < 16 ? 0 : (blk < 20 ? 1 : 2);
     int x0 = c == 0 ? blk_x(blk) : (blk & 1) * 4;
     int y0 = c == 0 ? blk_y(blk) : ((blk >> 1) & 1) * 4;
-    int mx = mb.x * (c ? 8 : 16), my = mb.y * (c ? 8 : 16);
+    int mx = mb.x * (c ? 8 : 16);
     for (int j = 0; j < 4; ++j) {
         for (int i = 0; i < 4; ++i) {
             int r   = mb.resid ? mb.res[blk][j * 4 + i] : 0;
             int v   = mb.cls == I_PCM ? r : clip1(pred[j][i] + r);
             mb.expect[blk][j * 4 + i] = uint8_t(v);
-            f.at(c, mx + x0 + i, my + y0 + j) = uint8_t(v);
+            f.at(c, mx + x0 + i, pic_row(f, mb, c, y0 + j)) = uint8_t(v);
         }
     }
 }
 
-void make_mb(Frame &f, Mb &mb, int x, int y, int addr) {
-    mb      = Mb();
-    mb.addr = addr;
-    mb.x    = x;
-    mb.y    = y;
-    mb.a     = x > 0 && rnd(6) != 0;
-    mb.a_bot = mb.a;
-    mb.b    = y > 0 && rnd(6) != 0;
-    mb.c    = y > 0 && x < f.w - 1 && rnd(6) != 0;
-    mb.d    = x > 0 && y > 0 && rnd(6) != 0;
+// In an MBAFF frame y is the macroblock row, 2 x pair row + bottom, and the
+// left pair's field mode is given.
+void make_mb(Frame &f, Mb &mb, int x, int y, int addr, bool field = false, bool left_field = false) {
+    bool top_row   = f.mbaff ? y < 2 : y == 0;
+    bool frame_bot = f.mbaff && !field && (y & 1);
+    mb             = Mb();
+    mb.addr        = addr;
+    mb.x           = x;
+    mb.y           = y;
+    mb.field       = f.mbaff && field;
+    mb.bottom      = f.mbaff && (y & 1);
+    mb.a_field     = f.mbaff && x > 0 && left_field;
+    mb.a           = x > 0 && rnd(6) != 0;
+    mb.a_bot       = f.mbaff ? x > 0 && rnd(6) != 0 : mb.a;
+    mb.b           = (frame_bot || !top_row) && rnd(6) != 0;
+    mb.c           = !frame_bot && !top_row && x < f.w - 1 && rnd(6) != 0;
+    mb.d           = x > 0 && (frame_bot || !top_row) && rnd(6) != 0;
 
     int pick = rnd(20);
     if (pick < 6) {
@@ -381,33 +413,47 @@ void make_mb(Frame &f, Mb &mb, int x, int y, int addr) {
             for (int k = 0; k < 16; ++k) mb.pred[blk][k] = uint8_t(rnd(256));
     }
 
-    // Macroblock-level neighbours
+    // Macroblock-level neighbours; each half of the left column is an edge
     MbNbr luma, chroma[2];
+    luma.top_ok     = mb.b;
+    luma.left_ok[0] = luma.left_ok[1] = true;
     for (int k = 0; k < 16; ++k) {
-        if (mb.b) luma.top[k] = f.at(0, x * 16 + k, y * 16 - 1);
-        if (mb.a) luma.left[k] = f.at(0, x * 16 - 1, y * 16 + k);
+        luma.left_ok[0] = luma.left_ok[0] && left_avail(f, mb, 0, k);
+        if (mb.b) luma.top[k] = f.at(0, x * 16 + k, pic_row(f, mb, 0, -1));
     }
-    if (mb.d) luma.corner = f.at(0, x * 16 - 1, y * 16 - 1);
+    luma.left_ok[1] = luma.left_ok[0];
+    for (int k = 0; k < 16; ++k)
+        if (luma.left_ok[0]) luma.left[k] = f.at(0, x * 16 - 1, pic_row(f, mb, 0, k));
+    if (mb.d) luma.corner = f.at(0, x * 16 - 1, pic_row(f, mb, 0, -1));
     for (int c = 0; c < 2; ++c) {
-        for (int k = 0; k < 8; ++k) {
-            if (mb.b) chroma[c].top[k] = f.at(1 + c, x * 8 + k, y * 8 - 1);
-            if (mb.a) chroma[c].left[k] = f.at(1 + c, x * 8 - 1, y * 8 + k);
+        chroma[c].top_ok = mb.b;
+        for (int h = 0; h < 2; ++h) {
+            chroma[c].left_ok[h] = true;
+            for (int k = 4 * h; k < 4 * h + 4; ++k)
+                chroma[c].left_ok[h] = chroma[c].left_ok[h] && left_avail(f, mb, 1, k);
         }
-        if (mb.d) chroma[c].corner = f.at(1 + c, x * 8 - 1, y * 8 - 1);
+        for (int k = 0; k < 8; ++k) {
+            if (mb.b) chroma[c].top[k] = f.at(1 + c, x * 8 + k, pic_row(f, mb, 1, -1));
+            if (chroma[c].left_ok[k / 4]) chroma[c].left[k] = f.at(1 + c, x * 8 - 1, pic_row(f, mb, 1, k));
+        }
+        if (mb.d) chroma[c].corner = f.at(1 + c, x * 8 - 1, pic_row(f, mb, 1, -1));
     }
+    bool left_all   = luma.left_ok[0];
+    bool left_c_all = chroma[0].left_ok[0] && chroma[0].left_ok[1];
+    g_mixed_hits += mb.intra && left_c_all != (chroma[0].left_ok[0] || chroma[0].left_ok[1]);
 
     if (mb.cls == I_16X16) {
         std::vector<int> ok = {2};
         if (mb.b) ok.push_back(0);
-        if (mb.a) ok.push_back(1);
-        if (mb.a && mb.b && mb.d) ok.push_back(3);
+        if (left_all) ok.push_back(1);
+        if (left_all && mb.b && mb.d) ok.push_back(3);
         mb.i16 = ok[rnd(int(ok.size()))];
     }
     if (mb.intra && mb.cls != I_PCM) {
         std::vector<int> ok = {0};
-        if (mb.a) ok.push_back(1);
+        if (left_c_all) ok.push_back(1);
         if (mb.b) ok.push_back(2);
-        if (mb.a && mb.b && mb.d) ok.push_back(3);
+        if (left_c_all && mb.b && mb.d) ok.push_back(3);
         mb.cmode = ok[rnd(int(ok.size()))];
         ++g_mode_hits[3][mb.cmode];
         if (mb.cls == I_16X16) ++g_mode_hits[2][mb.i16];
@@ -921,6 +967,27 @@ int main(int argc, char **argv) {
         pics.push_back(std::move(pic));
     }
 
+    // MBAFF frames with random frame and field pairs; the sizes are in pairs
+    int pair_sizes[][2] = {{1, 1}, {3, 2}, {max_w, 1}, {5, 3}, {small ? 9 : 24, 2}, {2, 4}};
+    for (auto &sz : pair_sizes) {
+        auto pic = std::make_unique<Picture>();
+        pic->frame.init(sz[0], 2 * sz[1]);
+        pic->frame.mbaff = true;
+        pic->mbs.resize(size_t(sz[0]) * sz[1] * 2);
+        std::vector<bool> field(size_t(sz[0]) * sz[1]);
+        for (int py = 0; py < sz[1]; ++py) {
+            for (int px = 0; px < sz[0]; ++px) {
+                int pair     = py * sz[0] + px;
+                field[pair]  = rnd(2) != 0;
+                bool left_fd = px > 0 && field[pair - 1];
+                for (int b = 0; b < 2; ++b)
+                    make_mb(pic->frame, pic->mbs[2 * pair + b], px, 2 * py + b, 2 * pair + b, field[pair], left_fd);
+            }
+        }
+        pic->mbs.back().last = true;
+        pics.push_back(std::move(pic));
+    }
+
     // Every prediction mode must have been drawn
     static const char *kind_name[4] = {"4x4", "8x8", "16x16", "chroma"};
     int                missing      = 0;
@@ -932,8 +999,9 @@ int main(int argc, char **argv) {
         }
         std::printf("\n");
     }
-    std::printf("top-right substitutions: %ld\n", g_subst_hits);
-    if (missing) std::printf("ERROR: %d prediction modes never drawn\n", missing);
+    std::printf("top-right substitutions: %ld, intra beside a mixed MBAFF pair: %ld\n", g_subst_hits, g_mixed_hits);
+    if (g_mixed_hits == 0) ++missing;
+    if (missing) std::printf("ERROR: %d prediction modes or neighbour cases never drawn\n", missing);
 
     Bench bench(ctx.get());
     bench.errors = missing;
@@ -951,6 +1019,11 @@ int main(int argc, char **argv) {
 
     // Every picture back to back, with and without stalls
     for (size_t p = 0; p < pics.size(); ++p) {
+        // The picture context changes only between pictures
+        if (bench.top->mbaff != pics[p]->frame.mbaff) {
+            for (int k = 0; k < 20; ++k) bench.step(stim, true);
+            bench.top->mbaff = pics[p]->frame.mbaff;
+        }
         bench.stall_pct = (p % 3 == 2) ? 0 : 30;
         for (auto &mb : pics[p]->mbs) stim.add(mb);
         total_mbs += int(pics[p]->mbs.size());
@@ -962,8 +1035,9 @@ int main(int argc, char **argv) {
             ++bench.errors;
             break;
         }
-        std::printf("picture %zu: %dx%d MBs, stalls %d%%, %.1f cycles per MB\n", p, pics[p]->frame.w,
-                    pics[p]->frame.h, bench.stall_pct, double(bench.cycles - start) / double(pics[p]->mbs.size()));
+        std::printf("picture %zu: %dx%d MBs%s, stalls %d%%, %.1f cycles per MB\n", p, pics[p]->frame.w,
+                    pics[p]->frame.h, pics[p]->frame.mbaff ? " MBAFF" : "", bench.stall_pct,
+                    double(bench.cycles - start) / double(pics[p]->mbs.size()));
     }
     for (int k = 0; k < 20; ++k) bench.step(stim, true);
 

@@ -640,11 +640,14 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF in ``ids_ipr`` and ``ids_dbf``
-     - Not built. Pair-aware intra neighbours and mixed frame and field edge
-       filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
-       ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
-       slices but flags direct macroblocks of MBAFF B slices as unsupported.
+   * - MBAFF in ``ids_dbf``
+     - Not built. Mixed frame and field edge filtering is missing, so
+       ``mbaff`` and ``mbaff-small`` stop on the ``ids_dbf`` raster-order
+       assertion. ``ids_mbp`` handles MBAFF P and I slices but flags direct
+       macroblocks of MBAFF B slices as unsupported. ``ids_ipr`` handles
+       MBAFF pairs and matches the reference model's samples before
+       deblocking on MBAFF streams in its unit test (``test-ipr``), but has
+       not run at the top level beyond that assertion.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -688,6 +691,12 @@ Each line gives the reason.
        modify their lists differently. Not yet analysed. Outside CI (full
        set).
    * - Constrained intra in MBAFF
-     - One x264 MBAFF stream with constrained intra prediction uses a
-       left-dependent mode beside a mixed intra and inter field pair. ffmpeg
-       flags it and conceals, so the stream is left out of the model check.
+     - Under constrained intra prediction x264 uses left-dependent intra
+       modes beside an MBAFF pair of one intra and one inter macroblock,
+       which the standard forbids. ffmpeg flags such a macroblock and
+       conceals, so no such stream is in the model check or the top-level
+       sets. The block decodes it as the interface specification gives
+       (section 10.2), with 128 in place of the unavailable samples and no
+       error flag, and the model does the same. ``test-ipr`` runs one such
+       stream (``mbaff_constrained_left``) against the model. Neither the
+       block nor the model detects the violation.

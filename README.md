@@ -63,9 +63,11 @@ says otherwise.
   deblocking of frame macroblocks in every deblocking mode.
 
 Not built yet: the row spill engine of the small build (which therefore
-decodes pictures up to 256 pixels wide), MBAFF in intra prediction and
-deblocking, and timing closure beyond the CABAC arithmetic engine. The full
-list is in `doc/verification.rst`, section 8.
+decodes pictures up to 256 pixels wide), MBAFF in deblocking, and timing
+closure beyond the CABAC arithmetic engine. Intra prediction handles MBAFF
+pairs against the reference model in its unit test but has not yet run in an
+MBAFF picture at the top level. The full list is in `doc/verification.rst`,
+section 8.
 
 ## Measured results
 

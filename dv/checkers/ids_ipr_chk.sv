@@ -116,6 +116,12 @@ module ids_ipr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       info_valid && info_ready && mbaff && info_info.bottom |-> info_info.field == prev_field);
 
+  // A frame bottom macroblock has no top-right neighbour (table 6-4)
+  a_frame_bottom_no_c :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_valid && info_ready && mbaff && info_info.bottom && !info_info.field |->
+      !info_info.avail.c);
+
   a_line_store_width :
   assert property (@(posedge clk) disable iff (!rst_n)
       info_valid && info_ready |-> 32'(info_info.mb_x) < line_store_mbs(

@@ -773,10 +773,11 @@ as not available for intra prediction (clauses 8.3.1.2, 8.3.2.2, 8.3.3 and
 intra prediction this happens, for example, beside an MBAFF pair of one intra and
 one inter macroblock. Such a macroblock is decoded with the value 128 in place of
 every sample of a neighbouring edge that is not wholly available, and it is not
-flagged. The edges are the left, top, top-right and top-left samples of the
-block, and for Intra 16x16 and chroma of the macroblock, where each half of the
-chroma left column counts as an edge of its own. The 8x8 reference filter
-(clause 8.3.2.2.1) leaves an unavailable edge at 128.
+flagged. The edges are the left column, the top row and the top-left sample of
+the block, and for Intra 16x16 and chroma of the macroblock, where each half of
+the chroma left column counts as an edge of its own. Unavailable top-right
+samples are replaced as the standard gives, by the last top sample. The 8x8
+reference filter (clause 8.3.2.2.1) leaves an unavailable edge at 128.
 
 Values pushed past the standard's ranges by corrupt but legal syntax are
 saturated and flagged as RANGE. An AXI error response is counted and flagged, and

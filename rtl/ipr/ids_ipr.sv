@@ -312,12 +312,13 @@ module ids_ipr
   // plus one in the bottom field. A left field pair holds its even picture
   // rows in its top macroblock, a left frame pair its upper 16 rows.
   always_ff @(posedge clk) begin
-    logic [4:0] row;
-    logic [3:0] row_c;
+    logic [ 4:0] row;
+    logic [ 3:0] row_c;
     logic [15:0] row_ok;
-    logic [1:0][3:0] half_ok;
-    logic field;
-    logic bottom;
+    logic [ 7:0] row_ok_c;
+    logic [ 1:0] half_ok;
+    logic        field;
+    logic        bottom;
     if (top_arrive) begin
       field  = mbaff && cur.field;
       bottom = mbaff && cur.bottom;
@@ -328,22 +329,18 @@ module ids_ipr
       end
       for (int y = 0; y < 8; y++) begin
         row_c = field ? {3'(y), bottom} : {bottom, 3'(y)};
-        half_ok[y/4][y%4]       = (cur.avail.a_field ? row_c[0] : row_c[3]) ? cur.avail.a_bot :
-            cur.avail.a_top;
-        nb_left_c[0][y] <= left_col_c[0][row_c];
-        nb_left_c[1][y] <= left_col_c[1][row_c];
+        row_ok_c[y] = (cur.avail.a_field ? row_c[0] : row_c[3]) ? cur.avail.a_bot : cur.avail.a_top;
+      end
+      half_ok = {&row_ok_c[7:4], &row_ok_c[3:0]};
+      for (int y = 0; y < 8; y++) begin
+        row_c = field ? {3'(y), bottom} : {bottom, 3'(y)};
+        for (int c = 0; c < 2; c++) begin
+          nb_left_c[c][y] <= half_ok[y/4] ? left_col_c[c][row_c] : 8'd128;
+        end
       end
       nb_left_ok    <= row_ok;
       nb_left_mb_ok <= &row_ok;
-      for (int h = 0; h < 2; h++) begin
-        nb_left_c_ok[h] <= &half_ok[h];
-        if (!(&half_ok[h])) begin
-          for (int y = 0; y < 4; y++) begin
-            nb_left_c[0][4*h+y] <= 8'd128;
-            nb_left_c[1][4*h+y] <= 8'd128;
-          end
-        end
-      end
+      nb_left_c_ok  <= half_ok;
     end
   end
 

@@ -640,13 +640,11 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF in ``ids_ipr`` and ``ids_mbp``
-     - Not built in ``ids_ipr``, which lacks pair-aware intra neighbours, so
-       ``mbaff`` and ``mbaff-small`` stop on the ``ids_ipr`` raster-order
-       assertion in their first picture. ``ids_mbp`` handles MBAFF P and I
-       slices but flags direct macroblocks of MBAFF B slices as unsupported.
-       ``ids_dbf`` filters MBAFF frames against the reference model in
-       ``test-dbf`` but has not yet run in a top-level MBAFF decode.
+   * - MBAFF B direct in ``ids_mbp``
+     - ``ids_mbp`` handles MBAFF P and I slices but flags direct macroblocks
+       of MBAFF B slices as unsupported. ``ids_ipr`` and ``ids_dbf`` handle
+       MBAFF pairs and match the reference model on MBAFF x264 streams in
+       ``test-ipr`` and ``test-dbf``.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -693,6 +691,12 @@ Each line gives the reason.
        modify their lists differently. Not yet analysed. Outside CI (full
        set).
    * - Constrained intra in MBAFF
-     - One x264 MBAFF stream with constrained intra prediction uses a
-       left-dependent mode beside a mixed intra and inter field pair. ffmpeg
-       flags it and conceals, so the stream is left out of the model check.
+     - Under constrained intra prediction x264 uses left-dependent intra
+       modes beside an MBAFF pair of one intra and one inter macroblock,
+       which the standard forbids. ffmpeg flags such a macroblock and
+       conceals, so no such stream is in the model check or the top-level
+       sets. The block decodes it as the interface specification gives
+       (section 10.2), with 128 in place of the unavailable samples and no
+       error flag, and the model does the same. ``test-ipr`` runs one such
+       stream (``mbaff_constrained_left``) against the model. Neither the
+       block nor the model detects the violation.

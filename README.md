@@ -64,9 +64,9 @@ says otherwise.
   including edges between frame and field macroblock pairs.
 
 Not built yet: the row spill engine of the small build (which therefore
-decodes pictures up to 256 pixels wide), MBAFF in intra prediction and in
-B direct prediction, and timing closure beyond the CABAC arithmetic engine. The full
-list is in `doc/verification.rst`, section 8.
+decodes pictures up to 256 pixels wide), direct prediction in MBAFF B slices,
+and timing closure beyond the CABAC arithmetic engine. The full list is in
+`doc/verification.rst`, section 8.
 
 ## Measured results
 

@@ -516,14 +516,14 @@ test-dbf-small`` without stalls are listed below, against budgets of 60 and
      - Small build
    * - progressive, 256 x 2 (small build 16 x 2) macroblocks, random
        parameters
-     - 54.6
-     - 103.6
+     - 55.6
+     - 104.5
    * - progressive x264 stream, 11 x 9 macroblocks
-     - 55.4
-     - 102.5
+     - 56.4
+     - 103.5
    * - MBAFF x264 streams, 8 x 4 to 10 x 6 macroblocks
-     - 56.0 to 59.0
-     - 103.4 to 105.8
+     - 57.0 to 60.0
+     - 104.3 to 106.8
 
 7. Errors and concealment
 =========================

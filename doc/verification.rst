@@ -642,9 +642,9 @@ Each line gives the reason.
        cycle and byte targets are not measured at the top level.
    * - MBAFF B direct in ``ids_mbp``
      - ``ids_mbp`` handles MBAFF P and I slices but flags direct macroblocks
-       of MBAFF B slices as unsupported. ``ids_ipr`` and ``ids_dbf`` handle
-       MBAFF pairs and match the reference model on MBAFF x264 streams in
-       ``test-ipr`` and ``test-dbf``.
+       of MBAFF B slices as unsupported, so ``mbaff`` fails on the status
+       records of its two B pictures. Its I and P pictures and every picture
+       of ``mbaff-small`` (I and P only) decode and deblock bit-exactly.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against

@@ -213,9 +213,7 @@ module ids_dbf
   assign left_field = left_par[0].field;
   assign above_field = mbaff && (pair_row != '0) && top_par[0].field;
   assign last_row_y = pic.params.height_mbs - 9'd1;
-  // The next macroblock starts in the cycle the current one completes
-  assign start_mb = ((state == S_IDLE) || (mb_done && !cur.last)) && rx_info_valid &&
-      slot_full[rd_slot];
+  assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot];
   assign new_pair = start_mb && !rx_bottom;
   assign pair_end = mb_done && cur.last;
   assign mb_done = (state == S_RUN) && ops_done && emit_done && (ls_written || !ls_here);
@@ -251,7 +249,7 @@ module ids_dbf
           if (start_mb) state <= S_RUN;
         end
         S_RUN: begin
-          if (mb_done) state <= cur.last ? S_FLUSH : (start_mb ? S_RUN : S_IDLE);
+          if (mb_done) state <= cur.last ? S_FLUSH : S_IDLE;
         end
         S_FLUSH: begin
           if (flush_done) begin

@@ -146,8 +146,9 @@ The first review's findings are listed below.
      - The reference identity for deblocking is slot and parity.
      - ``test-dbf`` trace case ``mbaff_cavlc_p``, whose field macroblocks
        hold inner edges that only the parity decides, top-level ``mbaff``
-     - run, passes in ``test-dbf``; the top-level case waits for MBAFF in
-       ``ids_ipr`` and ``ids_mbp``
+       and ``mbaff-small``
+     - run, passes in ``test-dbf`` and ``mbaff-small``; ``mbaff`` waits for
+       direct prediction in MBAFF B slices in ``ids_mbp``
    * - 14
      - Eight read slots run at about 89% occupancy on the small build.
      - high
@@ -218,5 +219,5 @@ The second review's cases are listed below.
      - The neighbour context keeps both comparisons and resolves the
        condition for the current macroblock.
      - ``test-mbp`` MBAFF neighbour context against its model
-     - unit test runs; MBAFF top-level decoding waits for ``ids_ipr`` and
-       ``ids_dbf``
+     - unit test runs; top-level ``mbaff-small`` (I and P) passes, ``mbaff``
+       waits for direct prediction in MBAFF B slices

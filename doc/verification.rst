@@ -645,6 +645,12 @@ Each line gives the reason.
        of MBAFF B slices as unsupported, so ``mbaff`` fails on the status
        records of its two B pictures. Its I and P pictures and every picture
        of ``mbaff-small`` (I and P only) decode and deblock bit-exactly.
+   * - ``slices``
+     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
+       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
+       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
+       the order fault in ``ids_cavlc`` depends on downstream timing. It is
+       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against

@@ -7,33 +7,42 @@ module ids_mbp_chk
 #(
     parameter int unsigned NREC = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 pic_start,
-    input logic      [      MB_X_W:0]           width_mbs,
-    input logic      [      MB_Y_W:0]           height_mbs,
-    input logic                                 syn_valid,
-    input logic                                 nb_req_valid,
-    input logic                                 nb_req_ready,
-    input logic                                 nb_rsp_valid,
-    input logic                                 itq_valid,
-    input logic                                 itq_ready,
-    input mb_info_t                             itq_info,
-    input logic                                 ipr_valid,
-    input logic                                 ipr_ready,
-    input mb_info_t                             ipr_info,
-    input logic                                 dbf_valid,
-    input logic                                 dbf_ready,
-    input dbf_info_t                            dbf_info,
-    input logic                                 ref_valid,
-    input logic                                 ref_ready,
-    input mv_part_t                             ref_part,
-    input logic                                 mci_valid,
-    input logic                                 mci_ready,
-    input mv_part_t                             mci_part,
-    input logic      [$clog2(NREC):0]           colr_count,
-    input logic      [      NREC-1:0][1:0][3:0] colr_beats,
-    input logic      [   MB_ADDR_W:0]           concealed_mbs
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       pic_start,
+    input logic                  [      MB_X_W:0]                     width_mbs,
+    input logic                  [      MB_Y_W:0]                     height_mbs,
+    input logic                                                       syn_valid,
+    input logic                                                       nb_req_valid,
+    input logic                                                       nb_req_ready,
+    input logic                                                       nb_rsp_valid,
+    input logic                                                       itq_valid,
+    input logic                                                       itq_ready,
+    input mb_info_t                                                   itq_info,
+    input logic                                                       ipr_valid,
+    input logic                                                       ipr_ready,
+    input mb_info_t                                                   ipr_info,
+    input logic                                                       dbf_valid,
+    input logic                                                       dbf_ready,
+    input dbf_info_t                                                  dbf_info,
+    input logic                                                       ref_valid,
+    input logic                                                       ref_ready,
+    input mv_part_t                                                   ref_part,
+    input logic                                                       mci_valid,
+    input logic                                                       mci_ready,
+    input mv_part_t                                                   mci_part,
+    input logic                  [$clog2(NREC):0]                     colr_count,
+    input logic                  [      NREC-1:0][          1:0][3:0] colr_beats,
+    input logic                                                       colr_need,
+    input logic                                                       colr_need_pair,
+    input logic                  [ MB_ADDR_W-1:0]                     colr_need_addr,
+    input logic                  [    SLOT_W-1:0]                     colr_need_slot,
+    input logic                                                       colr_rec_valid,
+    input ids_mbp_pkg::col_rec_t [           1:0]                     colr_rec,
+    input logic                  [           1:0]                     colr_st_valid,
+    input logic                  [           1:0][MB_ADDR_W-1:0]      colr_st_addr,
+    input logic                  [           1:0][   SLOT_W-1:0]      colr_st_slot,
+    input logic                  [   MB_ADDR_W:0]                     concealed_mbs
 );
 
   logic [MB_ADDR_W:0] pic_mbs;
@@ -162,5 +171,50 @@ module ids_mbp_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       5'(colr_beats[i][0]) + 5'(colr_beats[i][1]) <= 5'd8);
   end
+
+  // An MBAFF request names the top macroblock of the co-located pair.
+  a_colr_pair_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    colr_need && colr_need_pair |-> !colr_need_addr[0]);
+
+  // Records once delivered stay staged while the same request is held, so
+  // the bottom macroblock of a pair never waits for a refetch. The second
+  // record matters in MBAFF frames only.
+  logic                                  colr_prev_need;
+  logic                                  colr_prev_valid;
+  logic                                  colr_prev_pair;
+  logic                  [MB_ADDR_W-1:0] colr_prev_addr;
+  logic                  [   SLOT_W-1:0] colr_prev_slot;
+  ids_mbp_pkg::col_rec_t [          1:0] colr_prev_rec;
+  logic                                  colr_same_need;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) colr_prev_need <= 1'b0;
+    else colr_prev_need <= colr_need;
+  end
+
+  always_ff @(posedge clk) begin
+    colr_prev_valid <= colr_rec_valid;
+    colr_prev_pair  <= colr_need_pair;
+    colr_prev_addr  <= colr_need_addr;
+    colr_prev_slot  <= colr_need_slot;
+    colr_prev_rec   <= colr_rec;
+  end
+
+  assign colr_same_need = colr_prev_need && colr_prev_valid && colr_need &&
+      (colr_need_addr == colr_prev_addr) && (colr_need_slot == colr_prev_slot) &&
+      (colr_need_pair == colr_prev_pair);
+
+  a_colr_rec_held :
+  assert property (@(posedge clk) disable iff (!rst_n || pic_start)
+    colr_same_need |-> colr_rec_valid && (colr_rec[0] == colr_prev_rec[0]) &&
+    (!colr_need_pair || (colr_rec[1] == colr_prev_rec[1])));
+
+  // While a pair is needed the two staging registers never hold the same
+  // record, which would leave no register for the other record of the pair.
+  a_colr_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    colr_need && colr_need_pair |-> !(colr_st_valid == 2'b11 && colr_st_addr[0] == colr_st_addr[1] &&
+      colr_st_slot[0] == colr_st_slot[1]));
 
 endmodule

@@ -129,37 +129,37 @@ module ids_mbp
   // Motion, intra modes and QP
   // ==========================================================================
   logic                     col_need;
+  logic                     col_pair;
   logic     [MB_ADDR_W-1:0] col_addr;
   logic     [   SLOT_W-1:0] col_slot;
   logic                     col_valid;
-  col_rec_t                 col_rec;
+  col_rec_t [          1:0] col_rec;
   logic                     res_valid;
   logic                     res_ready;
   res_t                     res;
-  logic                     unsupported;
 
   ids_mbp_mvp #(
       .SMALL(SMALL)
   ) u_mvp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .pic_start  (pic.start),
-      .params     (pic.params),
-      .dpb        (pic.dpb),
-      .job_valid  (job_valid),
-      .job_ready  (job_ready),
-      .job        (job),
-      .eng_idle   (eng_idle),
-      .entry_slot (entry_slot),
-      .col_need   (col_need),
-      .col_addr   (col_addr),
-      .col_slot   (col_slot),
-      .col_valid  (col_valid),
-      .col_rec    (col_rec),
-      .unsupported(unsupported),
-      .res_valid  (res_valid),
-      .res_ready  (res_ready),
-      .res        (res)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pic_start (pic.start),
+      .params    (pic.params),
+      .dpb       (pic.dpb),
+      .job_valid (job_valid),
+      .job_ready (job_ready),
+      .job       (job),
+      .eng_idle  (eng_idle),
+      .entry_slot(entry_slot),
+      .col_need  (col_need),
+      .col_pair  (col_pair),
+      .col_addr  (col_addr),
+      .col_slot  (col_slot),
+      .col_valid (col_valid),
+      .col_rec   (col_rec),
+      .res_valid (res_valid),
+      .res_ready (res_ready),
+      .res       (res)
   );
 
   // ==========================================================================
@@ -219,6 +219,7 @@ module ids_mbp
       .hint_valid(hint_valid),
       .hint_hdr  (hint_hdr),
       .need      (col_need),
+      .need_pair (col_pair),
       .need_addr (col_addr),
       .need_slot (col_slot),
       .rec_valid (col_valid),
@@ -238,9 +239,6 @@ module ids_mbp
 
   assign col_err_seen = colw_err || colr_err;
 
-  always_comb begin
-    pic.mbp_err                  = ctl_err;
-    pic.mbp_err[ERR_UNSUPPORTED] = unsupported;
-  end
+  assign pic.mbp_err  = ctl_err;
 
 endmodule

@@ -19,10 +19,11 @@ module ids_mbp_colr
     input  slice_hdr_t                      hint_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            need,
+    input  logic                            need_pair,
     input  logic            [MB_ADDR_W-1:0] need_addr,
     input  logic            [   SLOT_W-1:0] need_slot,
     output logic                            rec_valid,
-    output col_rec_t                        rec,
+    output col_rec_t        [          1:0] rec,
            ids_rd_if.client                 rd,
     output logic                            axi_err
 );
@@ -57,12 +58,19 @@ module ids_mbp_colr
   logic     [          1:0][   SLOT_W-1:0]      st_slot;
   col_rec_t [          1:0]                     st_rec;
   logic     [          1:0]                     st_match;
+  logic     [          1:0]                     st_match_next;
   logic     [          1:0]                     st_free;
+  logic     [          1:0]                     st_filling;
+  logic     [          1:0]                     st_in_pair;
   logic     [MB_ADDR_W-1:0]                     last_addr;
+  logic                                         last_pair;
   logic                                         loading;
   logic                                         load_sel;
   logic     [          3:0]                     load_beat;
   logic     [    IDX_W-1:0]                     load_idx;
+  logic                                         load_rd;
+  logic                                         load_rd_sel;
+  logic     [          2:0]                     load_rd_beat;
 
   logic     [   ADDR_W-1:0]                     base_addr;
   logic                                         split;
@@ -70,6 +78,7 @@ module ids_mbp_colr
   logic                                         head_done;
   logic                                         head_live;
   logic                                         head_drop;
+  logic     [  MB_ADDR_W:0]                     cover_addr;
   logic                                         covers;
   logic                                         restart;
   logic                                         pop;
@@ -86,27 +95,43 @@ module ids_mbp_colr
   // ==========================================================================
   // The engine raises need for as long as it uses the record, so a staged
   // record below the address in need, or up to the last one needed while
-  // need is low, is finished with.
+  // need is low, is finished with. In MBAFF frames the engine needs both
+  // records of the co-located pair, and the bottom macroblock needs them
+  // again, so a pair stays staged until a later address is needed. While a
+  // pair is needed any other staged record is free, because the two
+  // registers must hold the pair. A register is not matched until its last
+  // beat has landed, one cycle after the last RAM read.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
+      st_in_pair[i] = (st_slot[i] == need_slot) &&
+          ((st_addr[i] == need_addr) || (st_addr[i] == need_addr + 1'b1));
+      st_filling[i] = (loading && (load_sel == 1'(i))) || (load_rd && (load_rd_sel == 1'(i)));
       st_match[i] = st_valid[i] && (st_addr[i] == need_addr) && (st_slot[i] == need_slot) &&
-          !(loading && (load_sel == 1'(i)));
-      st_free[i] = !st_valid[i] ||
-          (need ? ((st_addr[i] < need_addr) || (st_slot[i] != need_slot)) :
-                  (st_addr[i] <= last_addr));
+          !st_filling[i];
+      st_match_next[i] = st_valid[i] && (st_addr[i] == need_addr + 1'b1) &&
+          (st_slot[i] == need_slot) && !st_filling[i];
+      if (!st_valid[i]) st_free[i] = 1'b1;
+      else if (need && need_pair) st_free[i] = !st_in_pair[i];
+      else if (need) st_free[i] = (st_addr[i] < need_addr) || (st_slot[i] != need_slot);
+      else if (last_pair) st_free[i] = st_addr[i] < last_addr;
+      else st_free[i] = st_addr[i] <= last_addr;
     end
   end
 
-  assign rec_valid = need && (st_match != '0);
-  assign rec = st_match[1] ? st_rec[1] : st_rec[0];
+  assign rec_valid = need && (st_match != '0) && (!need_pair || (st_match_next != '0));
+  assign rec[0] = st_match[1] ? st_rec[1] : st_rec[0];
+  assign rec[1] = st_match_next[1] ? st_rec[1] : st_rec[0];
   assign head_done = (count != 0) && (ent_beats[head][0] + ent_beats[head][1] == 4'd8);
   assign head_live  = !ent_stale[head] && !(need && ((ent_addr[head] < need_addr) ||
       (ent_slot[head] != need_slot)));
   assign head_drop = head_done && !head_live;
-  assign covers     = active && (s_slot == need_slot) &&
-      (s_first <= (MB_ADDR_W + 1)'(need_addr)) &&
-      ((MB_ADDR_W + 1)'(need_addr) < s_next + (MB_ADDR_W + 1)'(NREC));
-  assign restart = need && !rec_valid && !loading && !covers && !issue_pending;
+  // With the top record of a pair staged, the stream need only cover the
+  // bottom one, and a restart begins there so that the top is not staged
+  // twice.
+  assign cover_addr = (MB_ADDR_W + 1)'(need_addr) + (MB_ADDR_W + 1)'(need_pair && (st_match != '0));
+  assign covers = active && (s_slot == need_slot) && (s_first <= cover_addr) &&
+      (cover_addr < s_next + (MB_ADDR_W + 1)'(NREC));
+  assign restart = need && !rec_valid && (st_filling == '0) && !covers && !issue_pending;
   assign load_start = !loading && head_done && head_live && (st_free != '0);
   assign pop = (!loading && head_drop) || (loading && (load_beat == 4'd7));
 
@@ -135,9 +160,6 @@ module ids_mbp_colr
   logic [AXI_DATA_W-1:0] ram_rd_data;
   logic [     IDX_W-1:0] rsp_idx;
   logic                  rsp_half;
-  logic                  load_rd;
-  logic                  load_rd_sel;
-  logic [           2:0] load_rd_beat;
 
   assign rsp_idx = rd.rsp_tag[IDX_W:1];
   assign rsp_half = rd.rsp_tag[0];
@@ -182,6 +204,7 @@ module ids_mbp_colr
       st_slot       <= '0;
       st_rec        <= '0;
       last_addr     <= '0;
+      last_pair     <= 1'b0;
       loading       <= 1'b0;
       load_sel      <= 1'b0;
       load_beat     <= '0;
@@ -195,19 +218,23 @@ module ids_mbp_colr
       axi_err       <= 1'b0;
     end else begin
       axi_err <= rd.rsp_valid && rd.rsp_err;
-      if (need) last_addr <= need_addr;
+      if (need) begin
+        last_addr <= need_addr;
+        last_pair <= need_pair;
+      end
 
       // Stream control
       if (pic_start) begin
         active    <= 1'b0;
         st_valid  <= '0;
         last_addr <= '0;
+        last_pair <= 1'b0;
         ent_stale <= ent_busy;
       end else if (restart) begin
         active    <= 1'b1;
         s_slot    <= need_slot;
-        s_next    <= (MB_ADDR_W + 1)'(need_addr);
-        s_first   <= (MB_ADDR_W + 1)'(need_addr);
+        s_next    <= cover_addr;
+        s_first   <= cover_addr;
         ent_stale <= ent_busy;
       end else if (hint_valid && (hint_hdr.slice_type == SLICE_B) && hint_hdr.col_valid &&
                    !active && !issue_pending) begin

@@ -95,7 +95,8 @@ module ids_mbp_ctl
     value.disable_deblocking_idc = hdr.disable_deblocking_idc;
     value.filter_offset_a        = hdr.filter_offset_a;
     value.filter_offset_b        = hdr.filter_offset_b;
-    value.cur_poc                = (hdr.poc_top < hdr.poc_bottom) ? hdr.poc_top : hdr.poc_bottom;
+    value.poc_top                = hdr.poc_top;
+    value.poc_bottom             = hdr.poc_bottom;
     value.col_slot               = hdr.col_slot;
     return value;
   endfunction
@@ -124,7 +125,8 @@ module ids_mbp_ctl
 
   assign scan_start = (state == ST_IDLE) && !scan_started &&
       (start_tok || (tok_valid && (tok.kind == SYN_PIC_END)));
-  assign scan_poc = start_tok ? ctx_of(tok.hdr).cur_poc : '0;
+  assign scan_poc = !start_tok ? '0 :
+      (tok.hdr.poc_top < tok.hdr.poc_bottom) ? tok.hdr.poc_top : tok.hdr.poc_bottom;
 
   always_comb begin
     tok_ready = 1'b0;

@@ -22,11 +22,11 @@ module ids_mbp_mvp
     output logic                                               eng_idle,
     input  logic        [          1:0][1:0][15:0][SLOT_W-1:0] entry_slot,
     output logic                                               col_need,
+    output logic                                               col_pair,
     output logic        [MB_ADDR_W-1:0]                        col_addr,
     output logic        [   SLOT_W-1:0]                        col_slot,
     input  logic                                               col_valid,
-    input  col_rec_t                                           col_rec,
-    output logic                                               unsupported,
+    input  col_rec_t    [          1:0]                        col_rec,
     output logic                                               res_valid,
     input  logic                                               res_ready,
     output res_t                                               res
@@ -154,32 +154,39 @@ module ids_mbp_mvp
   logic [          4:0] tblk_count;
 
   ids_mbp_direct u_direct (
-      .clk(clk),
-      .rst_n(rst_n),
-      .dpb(dpb),
-      .setup(dsf_setup),
-      .cur_poc(job_q.ctx.cur_poc),
-      .list0_slot(entry_slot[job_q.ctx.bank][0]),
-      .num_l0_minus1(job_q.ctx.num_ref_idx_l0_minus1),
-      .list1_slot(job_q.ctx.col_slot),
-      .setup_done(dsf_done),
-      .blk_valid(tblk_valid),
-      .blk_index(tblk_index),
-      .blk_col      (col_rec[params.direct_8x8_inference ? {tblk_index[3:2], tblk_index[3:2]} : tblk_index]),
-      .out_valid(tout_valid),
-      .out_index(tout_index),
-      .out_ref0(tout_ref0),
-      .out_mv0(tout_mv0),
-      .out_mv1(tout_mv1),
-      .col_rec(col_rec),
-      .inference(params.direct_8x8_inference),
-      .col_zero(col_zero)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dpb           (dpb),
+      .setup         (dsf_setup),
+      .setup_table   (!job.ctx.direct_spatial),
+      .setup_mbaff   (job.ctx.mbaff),
+      .cur_poc_top   (job_q.ctx.poc_top),
+      .cur_poc_bottom(job_q.ctx.poc_bottom),
+      .list0_slot    (entry_slot[job_q.ctx.bank][0]),
+      .num_l0_minus1 (job_q.ctx.num_ref_idx_l0_minus1),
+      .list1_slot    (job_q.ctx.col_slot),
+      .setup_done    (dsf_done),
+      .mbaff         (job_q.ctx.mbaff),
+      .cur_field     (cur_field),
+      .cur_bottom    (job_q.bottom),
+      .inference     (params.direct_8x8_inference),
+      .col_pair      (col_rec),
+      .blk_valid     (tblk_valid),
+      .blk_index     (tblk_index),
+      .out_valid     (tout_valid),
+      .out_index     (tout_index),
+      .out_ref0      (tout_ref0),
+      .out_mv0       (tout_mv0),
+      .out_mv1       (tout_mv1),
+      .col_zero      (col_zero)
   );
 
-  // The record is held for as long as the direct blocks read it.
+  // The record is held for as long as the direct blocks read it. In MBAFF
+  // frames both records of the co-located pair are needed.
   assign col_need = ((state == ST_LOAD) || (state == ST_DPREP) || (state == ST_DBLK) ||
                      (state == ST_DWAIT)) && need_direct;
-  assign col_addr = mb.mb_addr;
+  assign col_pair = job_q.ctx.mbaff;
+  assign col_addr = job_q.ctx.mbaff ? {mb.mb_addr[MB_ADDR_W-1:1], 1'b0} : mb.mb_addr;
   assign col_slot = job_q.ctx.col_slot;
 
   // ==========================================================================
@@ -375,14 +382,13 @@ module ids_mbp_mvp
   logic res_free;
   logic phase;  // second cycle of a predictor step
 
-  assign load_go  = (state == ST_LOAD) && load_ready && (!need_direct || col_valid) &&
-      (!(need_direct && temporal) || dsf_valid);
+  assign load_go = (state == ST_LOAD) && load_ready && (!need_direct || (col_valid && dsf_valid));
   assign res_free = !res_valid || res_ready;
   assign commit = (state == ST_FIN) && res_free;
 
   assign intra_start = load_go && (mb.mb_class == MBC_I_NXN);
   assign dsf_setup   = (state == ST_IDLE) && job_valid && job.slice_first &&
-      (job.ctx.slice_type == SLICE_B) && !job.ctx.direct_spatial;
+      (job.ctx.slice_type == SLICE_B);
   assign tblk_valid = (state == ST_DBLK) && temporal && (tblk_count < 5'd16);
   assign tblk_index = params.direct_8x8_inference ? {tblk_count[1:0], 2'b00} : tblk_count[3:0];
 
@@ -631,13 +637,6 @@ module ids_mbp_mvp
         commit_right.mot[l][i]  = cur[l][blk_idx(2'd3, 2'(i))];
       end
     end
-  end
-
-  // Direct prediction in MBAFF frames takes the frame rules, which is not the
-  // standard's co-located selection, so it is flagged.
-  always_ff @(posedge clk) begin
-    if (!rst_n) unsupported <= 1'b0;
-    else unsupported <= load_go && need_direct && job_q.ctx.mbaff;
   end
 
   always_ff @(posedge clk) begin

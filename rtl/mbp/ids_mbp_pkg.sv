@@ -57,7 +57,8 @@ package ids_mbp_pkg;
     logic [1:0]              disable_deblocking_idc;
     logic signed [4:0]       filter_offset_a;
     logic signed [4:0]       filter_offset_b;
-    logic signed [POC_W-1:0] cur_poc;
+    logic signed [POC_W-1:0] poc_top;
+    logic signed [POC_W-1:0] poc_bottom;
     logic [SLOT_W-1:0]       col_slot;
   } slice_ctx_t;
 

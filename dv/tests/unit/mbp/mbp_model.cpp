@@ -509,8 +509,35 @@ void Model::decode(const MbSyn &mb) {
   if (any_direct) {
     const int col_slot = hdr_.col_slot;
     const std::vector<ColRec> &colm = slot_motion[col_slot];
-    ColRec col;
-    if ((int)colm.size() > addr) col = colm[addr];
+    const int field = cfg_.mbaff && mb.field;
+    const int bot = cfg_.mbaff ? (addr & 1) : 0;
+    // Co-located block of the 4x4 block whose upper-left sample is (xCol,
+    // yCol), and the vertical scaling (clause 8.4.1.2.1, tables 8-6 and 8-8)
+    enum { kOneToOne, kFrmToFld, kFldToFrm };
+    auto col_block = [&](int b, int &vscale) {
+      int cblk = cfg_.direct_8x8_inference ? 5 * (b / 4) : b;
+      int xcol = kBlkX[cblk] * 4, ycol = kBlkY[cblk] * 4;
+      int col_addr = addr, ym = ycol;
+      vscale = kOneToOne;
+      if (cfg_.mbaff && (int)colm.size() > addr) {
+        int col_field = colm[addr][0].field;
+        if (!field && col_field) {
+          const DpbSlot &p1 = cfg_.dpb[col_slot];
+          int64_t cur = std::min(hdr_.poc_top, hdr_.poc_bottom);
+          int64_t top_diff = std::llabs(p1.poc_top - cur), bot_diff = std::llabs(p1.poc_bottom - cur);
+          col_addr = 2 * (addr / 2) + (top_diff < bot_diff ? 0 : 1);
+          ym = 8 * (addr % 2) + 4 * (ycol / 8);
+          vscale = kFldToFrm;
+        } else if (field && !col_field) {
+          col_addr = 2 * (addr / 2) + ycol / 8;
+          ym = (2 * ycol) % 16;
+          vscale = kFrmToFld;
+        }
+      }
+      ColBlk c;
+      if ((int)colm.size() > col_addr) c = colm[col_addr][blk_at(xcol / 4, ym / 4)];
+      return c;
+    };
     int dref[2] = {-1, -1};
     int dmv[2][2] = {};
     bool dzero = false;
@@ -535,8 +562,11 @@ void Model::decode(const MbSyn &mb) {
     for (int b = 0; b < 16; b++) {
       bool direct = cls == kBSkip || (cls == kInter && parts[order[b]].direct);
       if (!direct) continue;
-      const ColBlk &cb = col[cfg_.direct_8x8_inference ? 5 * (b / 4) : b];
+      int vscale;
+      const ColBlk cb = col_block(b, vscale);
+      if (cfg_.mbaff) count_vscale[vscale]++;
       if (hdr_.direct_spatial) {
+        // mvCol is compared as stored, whatever the frame and field modes
         count_spatial++;
         bool col_zero = !cfg_.dpb[col_slot].long_term && !cb.intra && cb.valid && cb.ref_idx == 0 &&
                         std::abs(cb.mv[0]) <= 1 && std::abs(cb.mv[1]) <= 1;
@@ -549,19 +579,34 @@ void Model::decode(const MbSyn &mb) {
           s.mv[l][b][1] = zero ? 0 : dmv[l][1];
         }
       } else {
+        // Clause 8.4.1.2.3: refIdxL0 is the lowest index that refers to the
+        // picture the co-located block used: the frame holding it for a frame
+        // macroblock, for a field macroblock that field itself, or over a
+        // frame the field of the macroblock's parity. Field macroblocks use
+        // field POCs.
         int mv_col[2] = {0, 0};
         int ref0 = 0;
         if (!cb.intra && cb.valid) {
           mv_col[0] = cb.mv[0];
           mv_col[1] = cb.mv[1];
-          for (int i = hdr_.num_ref_idx_l0_minus1; i >= 0; i--)
-            if (hdr_.list_slot[0][i] == cb.slot) ref0 = i;
+          if (vscale == kFrmToFld) mv_col[1] /= 2;
+          if (vscale == kFldToFrm) mv_col[1] *= 2;
+          int n = hdr_.num_ref_idx_l0_minus1 + 1;
+          int want_parity = vscale == kFrmToFld ? bot : cb.parity;
+          for (int i = (field ? 2 * n : n) - 1; i >= 0; i--) {
+            int frame = field ? i / 2 : i;
+            bool parity_ok = !field || (((i & 1) ^ bot) == want_parity);
+            if (hdr_.list_slot[0][frame] == cb.slot && parity_ok) ref0 = i;
+          }
         }
-        const DpbSlot &p0 = cfg_.dpb[hdr_.list_slot[0][ref0]];
+        auto poc_of = [&](const DpbSlot &d, int parity) {
+          return field ? (parity ? d.poc_bottom : d.poc_top) : frame_poc(d);
+        };
+        const DpbSlot &p0 = cfg_.dpb[hdr_.list_slot[0][field ? ref0 / 2 : ref0]];
         const DpbSlot &p1 = cfg_.dpb[hdr_.list_slot[1][0]];
-        int cur_poc = std::min(hdr_.poc_top, hdr_.poc_bottom);
-        int tb = clip3(-128, 127, cur_poc - frame_poc(p0));
-        int td = clip3(-128, 127, frame_poc(p1) - frame_poc(p0));
+        int cur_poc = field ? (bot ? hdr_.poc_bottom : hdr_.poc_top) : std::min(hdr_.poc_top, hdr_.poc_bottom);
+        int tb = clip3(-128, 127, cur_poc - poc_of(p0, (ref0 & 1) ^ bot));
+        int td = clip3(-128, 127, poc_of(p1, bot) - poc_of(p0, (ref0 & 1) ^ bot));
         s.ref[0][b] = ref0;
         s.ref[1][b] = 0;
         count_temporal++;

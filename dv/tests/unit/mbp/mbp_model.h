@@ -171,6 +171,7 @@ class Model {
   // macroblocks, dropped slices
   long count_class[8] = {};
   long count_spatial = 0, count_temporal = 0, count_colzero = 0, count_long_col = 0;
+  long count_vscale[3] = {};  // MBAFF direct blocks by vertMvScale
   long count_conceal = 0, count_dropped = 0;
 
  private:

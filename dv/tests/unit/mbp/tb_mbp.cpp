@@ -460,6 +460,10 @@ struct PicPlan {
   int type = kSliceP;
   std::vector<SlicePlan> slices;
   std::vector<int> inferred_field;  // per pair, the flag a decoder infers
+  // A record past the picture's last macroblock, sent after a slice that
+  // ends there; it must be dropped
+  int stray_valid = 0;
+  MbSyn stray;
 };
 
 std::mt19937 rng;
@@ -639,6 +643,7 @@ class Bench {
 
   int errors = 0;
   int checks = 0;
+  long strays = 0;
 
   void fail(const char *what, int pic, int mb, long exp, long got) {
     if (errors < 40)
@@ -791,7 +796,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
 
   // Planned decoder events
   struct Ev {
-    int kind;   // 1 slice start, 2 request, 3 mb, 4 slice end, 5 pic end
+    int kind;   // 1 slice start, 2 request, 3 mb, 4 slice end, 5 pic end, 6 stray mb
     int slice;
     int mb;
     int field;  // requests: field flag in use
@@ -821,6 +826,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     }
     if (plan.slices[s].end_err) evs.push_back({4, (int)s, -1, 0, -1});
   }
+  if (plan.stray_valid) evs.push_back({6, -1, -1, 0, -1});
   evs.push_back({5, -1, -1, 0, -1});
 
   // Pulse the picture start
@@ -891,10 +897,10 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
         top_->nb_req_valid = 1;
         top_->nb_req_mb_addr = sp->mbs[e.mb].mb_addr;
         top_->nb_req_field = e.field;
-      } else if (e.kind == 3) {
+      } else if (e.kind == 3 || e.kind == 6) {
         top_->syn_valid = 1;
         top_->syn_kind = kSynMb;
-        to_port(top_->syn_mb, pack_mb(sp->mbs[e.mb]));
+        to_port(top_->syn_mb, pack_mb(e.kind == 6 ? plan.stray : sp->mbs[e.mb]));
       } else if (e.kind == 4) {
         top_->syn_valid = 1;
         top_->syn_kind = kSynSliceEnd;
@@ -923,9 +929,11 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
       const SlicePlan *sp = e.slice >= 0 ? &plan.slices[e.slice] : nullptr;
       if (top_->syn_valid && top_->syn_ready) {
         if (e.kind == 1) model.slice_start(sp->hdr);
-        if (e.kind == 3) {
-          model.syntax_update(sp->mbs[e.mb]);
-          model.decode(sp->mbs[e.mb]);
+        if (e.kind == 3 || e.kind == 6) {
+          const MbSyn &m = e.kind == 6 ? plan.stray : sp->mbs[e.mb];
+          model.syntax_update(m);
+          model.decode(m);
+          if (e.kind == 6) strays++;
         }
         if (e.kind == 5) model.picture_end();
         ev++;
@@ -1268,13 +1276,15 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
       d.ref = 1;
       d.long_term = chance(10);
       d.poc_top = slots[i].poc;
-      d.poc_bottom = slots[i].poc + (chance(50) ? 1 : 0);
+      // Field POCs of either order, so that either field can be the nearer
+      d.poc_bottom = slots[i].poc + rnd(-2, 3);
       refs.push_back(i);
       if (slots[i].has_motion) motion_refs.push_back(i);
     }
   }
   int32_t cur_poc = 2 * index + 20 + rnd(-3, 3);
-  plan.type = (allow_b && !mbaff && !motion_refs.empty() && chance(60)) ? kSliceB
+  int32_t bottom_delta = rnd(-1, 2);
+  plan.type = (allow_b && !motion_refs.empty() && chance(60)) ? kSliceB
                                                                         : (chance(15) ? kSliceI : kSliceP);
 
   int pic_mbs = width * height;
@@ -1303,7 +1313,7 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
     h.filter_offset_a = rnd(-6, 6) * 2;
     h.filter_offset_b = rnd(-6, 6) * 2;
     h.poc_top = cur_poc;
-    h.poc_bottom = cur_poc + 1;
+    h.poc_bottom = cur_poc + bottom_delta;
     h.mbaff = mbaff;
     for (int l = 0; l < 2; l++)
       for (int i = 0; i < 16; i++) {
@@ -1335,7 +1345,8 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
         int n1 = (h.num_ref_idx_l1_minus1 + 1) * (f ? 2 : 1);
         MbSyn top = make_mb(2 * k, h.slice_type, n0, n1, cfg.direct_8x8_inference);
         MbSyn bot = make_mb(2 * k + 1, h.slice_type, n0, n1, cfg.direct_8x8_inference);
-        bool top_skip = top.mb_class == kPSkip, bot_skip = bot.mb_class == kPSkip;
+        bool top_skip = top.mb_class == kPSkip || top.mb_class == kBSkip;
+        bool bot_skip = bot.mb_class == kPSkip || bot.mb_class == kBSkip;
         if (top_skip && bot_skip) f = inferred;
         top.field = bot.field = f;
         pair_field[k] = f;
@@ -1351,6 +1362,7 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
     }
     plan.slices.push_back(sp);
     addr += count;
+    plan.stray_valid = addr == pic_mbs && !sp.end_err && chance(40);
     // A slice that repeats earlier addresses is dropped
     if (chance(8) && addr > 1) {
       SlicePlan dp;
@@ -1365,8 +1377,10 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
                                  dp.hdr.num_ref_idx_l0_minus1 + 1, dp.hdr.num_ref_idx_l1_minus1 + 1,
                                  cfg.direct_8x8_inference));
       plan.slices.push_back(dp);
+      plan.stray_valid = 0;
     }
   }
+  if (plan.stray_valid) plan.stray = make_mb(pic_mbs, plan.slices.back().hdr.slice_type, 1, 1, true);
   (void)cur_poc;
   return plan;
 }
@@ -1378,9 +1392,11 @@ struct TraceSlice {
   SliceHdr hdr;
   int ref_pic[2][16];
   int ref_poc[2][16];
+  int ref_poc_field[2][16][2];  // MBAFF: top and bottom field POCs
   int ref_lt[2][16];
   std::vector<MbSyn> mbs;
   std::vector<Target> targets;
+  std::vector<int> inferred;  // MBAFF: the field flag a decoder infers, per macroblock
 };
 
 struct TracePic {
@@ -1498,8 +1514,15 @@ bool parse_trace(const char *path, std::vector<TracePic> &pics) {
       memset(sl.ref_pic, -1, sizeof(sl.ref_pic));
       memset(sl.ref_poc, 0, sizeof(sl.ref_poc));
       memset(sl.ref_lt, 0, sizeof(sl.ref_lt));
+      memset(sl.ref_poc_field, 0, sizeof(sl.ref_poc_field));
       cur.slices.push_back(sl);
       open = true;
+    } else if (line.compare(0, 6, "MBAFF ") == 0 && open) {
+      SliceHdr &h = cur.slices.back().hdr;
+      h.mbaff = 1;
+      h.first_mb = kv(line, "first_addr");
+      h.poc_top = kv(line, "poc_top");
+      h.poc_bottom = kv(line, "poc_bottom");
     } else if (line.compare(0, 8, "REFLIST ") == 0 && open) {
       TraceSlice &sl = cur.slices.back();
       int l = kv(line, "list"), i = kv(line, "idx");
@@ -1509,6 +1532,11 @@ bool parse_trace(const char *path, std::vector<TracePic> &pics) {
       sl.ref_pic[l][i] = kv(line, "pic");
       sl.ref_poc[l][i] = kv(line, "poc");
       sl.ref_lt[l][i] = kv(line, "long_term");
+      sl.ref_poc_field[l][i][0] = sl.ref_poc_field[l][i][1] = sl.ref_poc[l][i];
+      if (!kv_str(line, "poc_top").empty()) {
+        sl.ref_poc_field[l][i][0] = kv(line, "poc_top");
+        sl.ref_poc_field[l][i][1] = kv(line, "poc_bottom");
+      }
     } else if (line.compare(0, 3, "MB ") == 0 && open) {
       MbSyn m;
       m.mb_addr = atoi(line.c_str() + 3);
@@ -1528,6 +1556,10 @@ bool parse_trace(const char *path, std::vector<TracePic> &pics) {
       m.resid = m.mb_class == kIPcm || m.mb_class == kI16x16 || m.cbp != 0;
       cur.slices.back().mbs.push_back(m);
       cur.slices.back().targets.push_back(Target());
+      cur.slices.back().inferred.push_back(0);
+    } else if (line.compare(0, 5, "PAIR ") == 0 && open && !cur.slices.back().mbs.empty()) {
+      cur.slices.back().mbs.back().field = kv(line, "field");
+      cur.slices.back().inferred.back() = kv(line, "inferred");
     } else if (line.compare(0, 4, "MBS ") == 0 && open) {
       Target &t = cur.slices.back().targets.back();
       MbSyn &m = cur.slices.back().mbs.back();
@@ -1617,7 +1649,12 @@ int run_trace(Bench &bench, const char *path, int width, int height, int inferen
       cfg.dpb[i].motion_base = 0x100000ull * (i + 1) + ((i % 3 == 1) ? 64 : 0);
     cfg.dpb[cfg.cur_slot].valid = 1;
     plan.type = kSliceI;
+    plan.inferred_field.assign(width * height / 2 + 1, 0);
     for (auto &sl : tp.slices) {
+      cfg.mbaff |= sl.hdr.mbaff;
+      for (size_t i = 0; i < sl.mbs.size(); i++)
+        if (sl.hdr.mbaff && !(sl.mbs[i].mb_addr & 1) && sl.mbs[i].mb_addr / 2 < (int)plan.inferred_field.size())
+          plan.inferred_field[sl.mbs[i].mb_addr / 2] = sl.inferred[i];
       for (int l = 0; l < 2; l++)
         for (int i = 0; i < 16; i++) {
           if (sl.ref_pic[l][i] < 0) continue;
@@ -1625,7 +1662,8 @@ int run_trace(Bench &bench, const char *path, int width, int height, int inferen
           d.valid = 1;
           d.ref = 1;
           d.long_term = sl.ref_lt[l][i];
-          d.poc_top = d.poc_bottom = sl.ref_poc[l][i];
+          d.poc_top = sl.ref_poc_field[l][i][0];
+          d.poc_bottom = sl.ref_poc_field[l][i][1];
         }
       if (sl.hdr.slice_type == kSliceB) plan.type = kSliceB;
       else if (sl.hdr.slice_type == kSliceP && plan.type != kSliceB) plan.type = kSliceP;
@@ -1666,6 +1704,8 @@ int run_trace(Bench &bench, const char *path, int width, int height, int inferen
          m.count_class[1], m.count_class[2], m.count_class[3], m.count_class[4], m.count_class[5]);
   printf("direct blocks: spatial %ld (colZero %ld), temporal %ld\n", m.count_spatial, m.count_colzero,
          m.count_temporal);
+  printf("MBAFF direct blocks: one to one %ld, frame over field pair %ld, field over frame pair %ld\n",
+         m.count_vscale[0], m.count_vscale[2], m.count_vscale[1]);
   for (int t = 0; t < 3; t++)
     if (bench.perf_mbs[t])
       printf("%c pictures: %ld macroblocks, %.1f cycles per macroblock\n", "PBI"[t], bench.perf_mbs[t],
@@ -1752,7 +1792,10 @@ int main(int argc, char **argv) {
          m.count_class[1], m.count_class[2], m.count_class[3], m.count_class[4], m.count_class[5]);
   printf("direct blocks: spatial %ld (colZero %ld), temporal %ld (long-term or intra col %ld)\n",
          m.count_spatial, m.count_colzero, m.count_temporal, m.count_long_col);
-  printf("concealed %ld, dropped slices %ld\n", m.count_conceal, m.count_dropped);
+  printf("MBAFF direct blocks: one to one %ld, frame over field pair %ld, field over frame pair %ld\n",
+         m.count_vscale[0], m.count_vscale[2], m.count_vscale[1]);
+  printf("concealed %ld, dropped slices %ld, records past the picture end %ld\n", m.count_conceal,
+         m.count_dropped, bench.strays);
   for (int t = 0; t < 3; t++)
     if (bench.perf_mbs[t])
       printf("%c pictures: %ld macroblocks, %.1f cycles per macroblock\n", "PBI"[t], bench.perf_mbs[t],

@@ -14,6 +14,11 @@ command -v ffmpeg >/dev/null || { echo "trace_test: ffmpeg not found"; exit 1; }
 srcs=$(ls "$root"/dv/model/*.cpp | grep -v ids_streamgen)
 g++ -std=c++17 -O2 -o "$work/ids_model" $srcs || { echo "trace_test: model build failed"; exit 1; }
 
+# MBAFF: rotating content woven into interlaced frames gives a mix of field
+# and frame pairs
+rot="testsrc2=size"
+il="-flags +ildct -x264-params interlaced=1"
+
 # name | lavfi source | width x height in macroblocks | frames | x264 options
 cases=(
   "p3_cavlc|testsrc2=size=176x144|11x9|8|-coder 0 -qp 26 -bf 0 -refs 3"
@@ -24,6 +29,9 @@ cases=(
   "b_pyramid|testsrc2=size=352x288|22x18|10|-coder 1 -qp 30 -bf 3 -refs 4 -x264-params b-pyramid=normal:b-adapt=0:direct=auto:weightp=2"
   "constrained|testsrc=size=128x96|8x6|8|-coder 1 -qp 24 -bf 2 -x264-params constrained-intra=1:b-adapt=0"
   "wide|testsrc2=size=1280x32|80x2|6|-coder 1 -qp 27 -bf 2 -refs 2 -x264-params b-adapt=0"
+  "mbaff_b_spatial|$rot=176x160:rate=50,rotate=a=t:c=gray,interlace=scan=tff|11x10|10|-coder 1 -qp 26 -bf 2 -refs 3 $il:tff=1:direct=spatial:partitions=all:b-adapt=0"
+  "mbaff_b_temporal|$rot=176x160:rate=50,rotate=a=t:c=gray,interlace=scan=bff|11x10|10|-coder 1 -qp 26 -bf 3 -refs 3 $il:bff=1:direct=temporal:b-pyramid=0:partitions=all:b-adapt=0"
+  "mbaff_b_temporal_cavlc|$rot=128x96:rate=50,rotate=a=-t:c=gray,interlace=scan=tff|8x6|10|-coder 0 -qp 28 -bf 2 -refs 2 $il:tff=1:direct=temporal:b-adapt=0"
 )
 
 pass=0

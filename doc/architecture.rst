@@ -355,6 +355,29 @@ records are tagged with their source slot and refetched when a later slice's
 RefPicList1[0] differs, because slices of one picture may order their lists
 differently.
 
+In an MBAFF frame the co-located macroblock and its 4x4 row depend on the
+frame or field mode of the current macroblock and of the co-located pair
+(ITU-T H.264, table 8-8), so a direct macroblock reads both records of the
+co-located pair. A frame macroblock over a field pair reads the field
+macroblock whose parity is nearer in POC, rows 2b and 2b + 1 for a current
+macroblock with bottom flag b, and doubles the vertical vector. A field
+macroblock over a frame pair reads rows 0 and 2 of the top macroblock for its
+upper half and of the bottom macroblock for its lower half, and halves the
+vertical vector toward zero. Under direct_8x8_inference these are the
+outer-column blocks of all four rows, which is why the record keeps all sixteen
+blocks. The prefetcher keeps both records of a pair staged until a later pair
+is needed, so the bottom macroblock reuses them without a refetch.
+
+Temporal direct reads DistScaleFactor from a table that ``ids_mbp`` builds at
+the start of each B slice, one entry a cycle. It holds 16 entries indexed by
+frame refIdxL0, and in MBAFF slices 64 more indexed by parity and field
+refIdxL0 and computed from field POCs (80 cycles in all). A field macroblock
+maps the co-located reference to the field that the co-located block used, or,
+over a frame pair, to the field of its own parity. Spatial direct compares the
+stored vertical vector unscaled for colZeroFlag. Weighting in ``ids_mci``
+follows the same rules: implicit weights use field POCs for field
+macroblocks, and explicit weights are indexed by refIdx >> 1.
+
 6.5 Write-back
 --------------
 

@@ -135,10 +135,16 @@ The first review's findings are listed below.
      - A frame macroblock over a field co-located pair reads 4x4 rows 1 and
        2, which a corner-only record lacks.
      - high
-     - Under direct_8x8_inference the record keeps the outer-column block of
-       every 4x4 row.
-     - MBAFF B streams of ``model-check``
-     - model only; MBAFF B direct is not built in ``ids_mbp``
+     - The record keeps all sixteen blocks, and a direct macroblock of an
+       MBAFF frame reads both records of the co-located pair and selects the
+       block by table 8-8 of the standard.
+     - ``test-mbp``: random MBAFF B pictures with pairs mixing frame and
+       field against the unit model, and the x264 traces
+       ``mbaff_b_spatial``, ``mbaff_b_temporal`` and
+       ``mbaff_b_temporal_cavlc``; MBAFF B streams of ``model-check``;
+       top-level ``mbaff``
+     - unit tests run and pass; ``mbaff`` waits for MBAFF in ``ids_ipr`` and
+       ``ids_dbf``
    * - 13
      - Two field references of one frame compare equal by slot, giving bS 0
        where the standard gives 1.

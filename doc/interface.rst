@@ -547,11 +547,15 @@ Every decoded picture writes one 128-byte record per macroblock to the current
 slot's motion buffer, the record of macroblock address a at MOTION_BASE + 128 x a.
 In an MBAFF frame a is the standard's macroblock address (2 x pair + bottom). The
 buffer is 128 x WIDTH_MBS x HEIGHT_MBS bytes. The block reads the records of a
-reference slot's buffer when it decodes B slices.
+reference slot's buffer when it decodes B slices. In an MBAFF frame a direct
+macroblock reads the records of both macroblocks of the co-located pair.
 
 The record has 16 block entries of 8 bytes, entry b at 8 x b, where b is the 4x4
 luma block index of ITU-T H.264, clause 6.4.3. Every entry is written, whatever
-direct_8x8_inference_flag is. The fields of a block entry are listed below.
+direct_8x8_inference_flag is, because under direct_8x8_inference a frame
+macroblock of an MBAFF frame over a field pair reads the outer-column block of
+any 4x4 row (ITU-T H.264, clause 8.4.1.2.1). The fields of a block entry are
+listed below.
 
 ======  =====  ========  =============================================================
 Offset  Bits   Field     Meaning
@@ -571,6 +575,8 @@ Offset  Bits   Field     Meaning
 An entry holds the list 0 motion when predFlagL0 is 1 and the list 1 motion
 otherwise (LIST set), as ITU-T H.264, clause 8.4.1.2.1 selects mvCol and refIdxCol.
 For field macroblocks MV_Y is in field units and REF_IDX indexes the field list.
+A reader takes the frame or field mode of the co-located pair from FIELD of the
+record at the current macroblock's address.
 An intra macroblock has PRED, MV_X, MV_Y, REF_IDX, SLOT, PARITY and LIST at zero.
 
 A concealed macroblock with a concealment reference is written as an inter

@@ -643,8 +643,9 @@ Each line gives the reason.
    * - MBAFF in ``ids_ipr`` and ``ids_dbf``
      - Not built. Pair-aware intra neighbours and mixed frame and field edge
        filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
-       ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
-       slices but flags direct macroblocks of MBAFF B slices as unsupported.
+       ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF I, P
+       and B slices, direct prediction included, and passes ``test-mbp`` on
+       them.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -665,8 +666,10 @@ Each line gives the reason.
        CI yet. On its first run 22 of the 26 enabled mutants were killed. M06
        and M28 ran into the wall-clock time-out because the ``ids_itq`` test
        has no cycle watchdog on some waits, M18 survived because the
-       ``ids_mbp`` test sends no record past the picture's last macroblock,
+       ``ids_mbp`` test sent no record past the picture's last macroblock,
        and M15 was shown equivalent by an eqy proof that is not committed.
+       The ``ids_mbp`` test now sends such a record, and M18 is killed by
+       ``test-mbp`` (``dv/mutants/run.sh M18``).
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

@@ -11,6 +11,7 @@
 #include "ids_sg_cabac.h"
 #include "ids_sg_cases.h"
 #include "ids_sg_cavlc.h"
+#include "ids_sg_damage.h"
 #include "ids_sg_rewrite.h"
 #include "ids_sg_yuv.h"
 
@@ -22,6 +23,7 @@ void usage() {
     fprintf(stderr,
             "usage: ids_streamgen rewrite EDITS IN.264 OUT.264\n"
             "       ids_streamgen synth [--seed N] CASE OUT.264 [KNOWN.yuv]\n"
+            "       ids_streamgen damage SEED KINDS IN.264 OUT.264\n"
             "       ids_streamgen dump IN.264\n"
             "       ids_streamgen yuvdiff A.yuv B.yuv WIDTH HEIGHT\n"
             "       ids_streamgen mbcmp A.yuv FRAME_A B.yuv FRAME_B WIDTH HEIGHT FIRST_MB END_MB\n"
@@ -217,6 +219,25 @@ int main(int argc, char **argv) {
             fprintf(stderr, "ids_streamgen: cannot write %s\n", argv[4]);
             return 1;
         }
+        return 0;
+    }
+
+    if (cmd == "damage" && argc == 6) {
+        std::vector<uint8_t> in, out;
+        std::string          log, error;
+        if (!read_file(argv[4], in)) {
+            fprintf(stderr, "ids_streamgen: cannot read %s\n", argv[4]);
+            return 1;
+        }
+        if (!damage_stream(strtoull(argv[2], nullptr, 0), argv[3], in, out, log, error)) {
+            fprintf(stderr, "ids_streamgen: %s\n", error.c_str());
+            return 1;
+        }
+        if (!write_file(argv[5], out)) {
+            fprintf(stderr, "ids_streamgen: cannot write %s\n", argv[5]);
+            return 1;
+        }
+        fputs(log.c_str(), stdout);
         return 0;
     }
 

@@ -39,6 +39,7 @@ static void usage() {
       "  --hang N               cycles without AXI transfer that count as a hang\n"
       "  --mb-limit N           watchdog cycles per macroblock\n"
       "  --allow-errors         damaged stream: error flags and concealment allowed\n"
+      "  --model-status FILE    damaged stream: per-picture status expected from the model\n"
       "  --motion-write-error N SLVERR on the first co-located write of picture N\n"
       "  --target-cycles N      fail above N cycles per macroblock\n"
       "  --target-ref-bytes N   fail above N reference bytes per inter macroblock\n"
@@ -77,6 +78,7 @@ int main(int argc, char **argv) {
     else if (arg == "--seed") options.seed = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--in-order") memory.reorder = false;
     else if (arg == "--allow-errors") options.allow_errors = true;
+    else if (arg == "--model-status") options.model_status_path = next();
     else if (arg == "--motion-write-error") options.motion_write_error = std::atoi(next().c_str());
     else if (arg == "--target-cycles") options.target_cycles = std::atof(next().c_str());
     else if (arg == "--target-ref-bytes") options.target_ref_bytes = std::atof(next().c_str());

@@ -129,6 +129,7 @@ bool Host::load_stream() {
   }
   if (!options_.dump_path.empty()) dump_ = std::fopen(options_.dump_path.c_str(), "wb");
   load_mb_types();
+  if (!load_model_status()) return false;
 
   size_t largest = 0;
   for (const CodedPicture &picture : pictures_) largest = std::max(largest, picture.bytes.size());

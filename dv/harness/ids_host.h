@@ -35,9 +35,17 @@ struct HostOptions {
   uint64_t    seed           = 1;
   bool        reject_then_decode = false;
   bool        allow_errors       = false;  // damaged stream, the golden is the model's
+  std::string model_status_path;           // damaged stream, the model's picture status
   int         motion_write_error = -1; // picture whose first motion beat gets SLVERR
   double      target_cycles      = 0;  // cycles per macroblock, 0 for none
   double      target_ref_bytes   = 0;  // reference bytes per inter macroblock
+};
+
+// Model's status of one damaged picture
+struct ModelStatus {
+  uint32_t err_flags = 0;  // error classes
+  uint32_t concealed = 0;
+  uint32_t slices    = 0;
 };
 
 // One coded picture of the stream
@@ -135,6 +143,9 @@ class Host {
   void service_irq();
   void complete_job(Job &job);
   void check_status_record(const Job &job);
+  bool load_model_status();
+  void check_model_status(const Job &job, const uint8_t *record);
+  void check_model_counters();
   void drain_outputs();
   void compare_frame(const DpbPicture &picture, const Job &job);
   void free_buffers();
@@ -221,6 +232,8 @@ class Host {
   bool                       host_only_     = false;
   bool                       have_output_poc_ = false;
   int                        last_output_poc_ = 0;
+  std::vector<ModelStatus>   model_status_;
+  std::array<uint64_t, 16>   model_class_pictures_{};
 };
 
 }  // namespace harness

@@ -253,6 +253,7 @@ void Host::check_status_record(const Job &job) {
       if (get32(record, 0x04) & (1u << IDS_ERR_REJECT))
         report_.fail(format("picture %d status record flags a rejection", job.picture));
       if (get32(record, 0x04)) cover("damaged_picture_flagged");
+      check_model_status(job, record);
       ignore[0x00 / 4] = ignore[0x04 / 4] = ignore[0x20 / 4] = ignore[0x24 / 4] = true;
     }
     for (uint32_t k = 0; k < stored; ++k) {
@@ -421,6 +422,7 @@ bool Host::final_checks() {
       report_.fail(format("ERR_COUNT%u reads %u, expected %llu", c, value,
                           (unsigned long long)expected));
   }
+  check_model_counters();
   if (status != IDS_STATUS_QUEUE_EMPTY)
     report_.fail(format("STATUS 0x%08x at the end, expected idle and empty (0x8)", status));
   if (head != (uint32_t(tail_) & IDS_QUEUE_COUNT_MASK))

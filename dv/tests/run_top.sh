@@ -57,6 +57,7 @@ run_one() {
     fi
     ffmpeg -nostdin -hide_banner -debug mb_type -i "$stream" -f null - 2> "$types"
   fi
+  set -- "${@//@STREAMGEN@/$sgstreams}"
 
   # Streams are shared between tests, so one maker at a time per stream
   (

@@ -571,7 +571,12 @@ const std::vector<CaseEntry> &synth_cases() {
         {"qp51_overflow", "QP 51 levels one step past the 16-bit range", build_qp51_overflow},
         {"missing_ref", "ref_idx 1 used while the DPB holds one reference", build_missing_ref},
     };
-    return cases;
+    static const std::vector<CaseEntry> all = [] {
+        std::vector<CaseEntry> list = cases;
+        for (const CaseEntry &c : corner_cases()) list.push_back(c);
+        return list;
+    }();
+    return all;
 }
 
 }  // namespace ids_sg

@@ -21,6 +21,7 @@ struct CaseEntry {
 };
 
 const std::vector<CaseEntry> &synth_cases();
+const std::vector<CaseEntry> &corner_cases();
 
 // Varies the content of every case; 0 gives the checked-in streams
 void set_seed_offset(uint64_t offset);

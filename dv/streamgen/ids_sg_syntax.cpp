@@ -49,11 +49,11 @@ bool parse_sps(const std::vector<uint8_t> &rbsp, Sps &sps) {
     if (sps.poc_type == 0) {
         sps.log2_max_poc_lsb = int(r.ue()) + 4;
     } else if (sps.poc_type == 1) {
-        sps.delta_poc_always_zero = r.bit();
-        r.se();
-        r.se();
-        int cycle = int(r.ue());
-        for (int i = 0; i < cycle && !r.overrun(); ++i) r.se();
+        sps.delta_poc_always_zero  = r.bit();
+        sps.offset_for_non_ref_pic = r.se();
+        sps.offset_top_to_bottom   = r.se();
+        int cycle                  = int(r.ue());
+        for (int i = 0; i < cycle && !r.overrun(); ++i) sps.offset_for_ref_frame.push_back(r.se());
     }
     sps.max_num_ref_frames = int(r.ue());
     r.bit();
@@ -84,6 +84,13 @@ void write_sps(BitWriter &w, const Sps &sps) {
     w.ue(uint32_t(sps.log2_max_frame_num - 4));
     w.ue(uint32_t(sps.poc_type));
     if (sps.poc_type == 0) w.ue(uint32_t(sps.log2_max_poc_lsb - 4));
+    if (sps.poc_type == 1) {
+        w.bit(sps.delta_poc_always_zero);
+        w.se(sps.offset_for_non_ref_pic);
+        w.se(sps.offset_top_to_bottom);
+        w.ue(uint32_t(sps.offset_for_ref_frame.size()));
+        for (int offset : sps.offset_for_ref_frame) w.se(offset);
+    }
     w.ue(uint32_t(sps.max_num_ref_frames));
     w.bit(0);
     w.ue(uint32_t(sps.width_mbs - 1));

@@ -24,6 +24,9 @@ struct Sps {
     int  poc_type           = 2;
     int  log2_max_poc_lsb   = 4;
     bool delta_poc_always_zero = false;
+    int  offset_for_non_ref_pic = 0;
+    int  offset_top_to_bottom   = 0;
+    std::vector<int> offset_for_ref_frame;
     int  max_num_ref_frames = 1;
     int  width_mbs          = 1;
     int  height_mbs         = 1;

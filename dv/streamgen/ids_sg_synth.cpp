@@ -437,6 +437,14 @@ std::vector<SliceOut> SynthWriter::encode(const PictureDesc &pic) {
     for (const SliceDesc &s : pic.slices) size = std::max(size, size_t(s.end_mb));
     state_.assign(size, State{});
 
+    // B slices are written as B_Skip runs in CAVLC only
+    for (const Mb &mb : pic.mbs) {
+        if (pic.type == kSliceB && (pps_.cabac || mb.kind != kMbSkip)) {
+            fprintf(stderr, "ids_streamgen: B slices hold only B_Skip under CAVLC\n");
+            exit(2);
+        }
+    }
+
     std::vector<SliceOut> out;
     for (size_t k = 0; k < pic.slices.size(); ++k) {
         const SliceDesc &s = pic.slices[k];
@@ -450,8 +458,20 @@ std::vector<SliceOut> SynthWriter::encode(const PictureDesc &pic) {
         sh.pps_id             = pps_.id;
         sh.frame_num          = pic.frame_num;
         sh.idr_pic_id         = pic.idr_pic_id;
-        sh.num_ref_override   = pic.type != kSliceI && pic.num_ref_active != pps_.num_ref_idx_default[0];
+        sh.num_ref_override   = pic.type == kSliceB ||
+                              (pic.type == kSliceP && pic.num_ref_active != pps_.num_ref_idx_default[0]);
         sh.num_ref_idx_active[0] = pic.num_ref_active;
+        sh.num_ref_idx_active[1] = pic.num_ref_active_l1;
+        sh.direct_spatial        = false;
+        sh.poc_lsb               = pic.poc_lsb;
+        sh.delta_poc[0]          = pic.delta_poc0;
+        sh.long_term_reference   = pic.long_term_reference;
+        sh.adaptive_marking      = !pic.mmco.empty();
+        sh.mmco                  = pic.mmco;
+        for (int l = 0; l < 2; ++l) {
+            sh.mod_flag[l] = !pic.mods[l].empty();
+            sh.mods[l]     = pic.mods[l];
+        }
         sh.slice_qp_delta     = s.qp_delta;
         sh.disable_deblocking = s.disable_deblocking;
         sh.alpha_offset_div2  = s.alpha_offset_div2;
@@ -475,7 +495,7 @@ std::vector<SliceOut> SynthWriter::encode(const PictureDesc &pic) {
             bits.addr  = addr;
             bits.start = w.bits();
             if (!pps_.cabac) {
-                if (pic.type == kSliceP) {
+                if (pic.type != kSliceI) {
                     if (mb.kind == kMbSkip) {
                         ++skip_run;
                         State st;

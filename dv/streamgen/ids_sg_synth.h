@@ -60,6 +60,12 @@ struct PictureDesc {
     int                    frame_num   = 0;
     int                    idr_pic_id  = 0;
     int                    num_ref_active = 1;
+    int                    num_ref_active_l1 = 1;
+    int                    poc_lsb        = 0;
+    int                    delta_poc0     = 0;
+    bool                   long_term_reference = false;
+    std::vector<ListMod>   mods[2];
+    std::vector<Mmco>      mmco;
     std::vector<SliceDesc> slices;
     std::vector<Mb>        mbs;
 };

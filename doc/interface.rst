@@ -521,7 +521,7 @@ Offset  Bits   Field          Meaning
 0x1C    2      ADAPTIVE       adaptive_ref_pic_marking_mode_flag
 0x1C    3      MMCO_OVERFLOW  more than 12 operations were sent
 0x1C    11:8   MMCO_COUNT     operations stored, 0 to 12
-0x20    15:0   SLICE_COUNT    slices decoded
+0x20    15:0   SLICE_COUNT    slices decoded, closed slices included, dropped ones not
 0x24    16:0   CONCEALED      concealed macroblocks
 0x28    31:0   CYCLES         cycles from start to the status write request, saturating
 0x40    all    MMCO           12 entries of 8 bytes, entry k at 0x40 + 8k
@@ -744,7 +744,8 @@ Class  Name         Event
 =====  ===========  ==========================================================
 0      TRUNC        slice data ended early, or a stream read went past its end
 1      SYNTAX       illegal code or syntax value out of range
-2      MB_COUNT     macroblock count ran past the picture
+2      MB_COUNT     macroblock count ran past the picture, or no slice covered some
+                    macroblocks
 3      CABAC_TERM   end_of_slice_flag disagrees with the end of the NAL unit
 4      RANGE        a value was saturated at the standard's range
 5      AXI          SLVERR or DECERR response, one event per burst
@@ -758,10 +759,16 @@ Class  Name         Event
 --------------
 
 A slice that ends early, holds illegal syntax, runs past the picture or ends its
-CABAC data in the wrong place is closed and flagged. Its remaining macroblocks, up
-to the next slice's first macroblock or the end of the picture, are concealed.
-Macroblocks that no slice covers are concealed the same way, and CONCEALED counts
-them all. A concealed macroblock copies the co-located pixels of the nearest
+CABAC data in the wrong place is closed and flagged. The macroblock in which the
+error was found and the rest of the slice, up to the next slice's first
+macroblock or the end of the picture, are concealed. A macroblock completed
+before the error is kept. A slice whose first_mb_in_slice is not beyond the last
+decoded macroblock, or lies outside the picture, is dropped and flagged as
+SLICE_DROP. A repeated slice is dropped this way. Macroblocks that no slice
+covers, because a slice was lost or dropped, are concealed the same way and
+flagged as MB_COUNT. CONCEALED counts every concealed macroblock. Each picture
+reports every class it saw in ERR_FLAGS, and ERR_COUNTc counts at least one
+event for each picture that reports class c. A concealed macroblock copies the co-located pixels of the nearest
 reference (smallest POC distance, ties to the lower slot) with zero motion and no
 residual, and is deblocked as a skipped inter macroblock. Without any reference
 it is mid-grey (128). A list entry without a picture is replaced by the

@@ -160,6 +160,14 @@ Bit      Name               Cause
 0x100    unsupported        A stream feature outside the model's coverage was found.
 =======  =================  ================================================================
 
+Each flag belongs to one error class of the Interface Specification, section
+10.1: syntax to SYNTAX, truncated to TRUNC, mb_overrun and uncovered to
+MB_COUNT, cabac_end to CABAC_TERM, slice_order to SLICE_DROP, range to RANGE,
+missing_ref to REF_MISSING and unsupported to UNSUPPORTED. The stream
+generator's check writes, for each picture of a damaged stream, the flags, the
+number of CONCEAL lines and the number of SLICE lines of the trace, which the
+top-level testbench compares with the status record.
+
 A syntax error, a truncated slice, a macroblock count past the picture or a
 CABAC end_of_slice_flag that disagrees with the end of the NAL unit closes the
 slice. The macroblock in which the error happened and all later macroblocks up
@@ -185,8 +193,8 @@ In an MBAFF frame a concealed bottom macroblock keeps the field flag of a
 decoded top macroblock, and a pair concealed as a whole is a frame pair. A
 concealed field macroblock copies its own rows.
 
-A slice whose first_mb_in_slice is not above the last decoded macroblock is
-dropped. A reference list entry inside the active list that holds no picture
+A slice whose first_mb_in_slice is not above the last decoded macroblock, or
+lies outside the picture, is dropped and flagged as slice_order. A reference list entry inside the active list that holds no picture
 is filled with the concealment reference. A P or B slice without any reference
 picture is closed at its first macroblock. Coefficients after scaling and all
 intermediate values of the inverse transforms are saturated to the range

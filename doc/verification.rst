@@ -49,6 +49,9 @@ The parts of the testbench are listed below.
      - rejection, descriptor errors, hardware and soft reset runs
    * - ``dv/harness/ids_host_registers.cpp``
      - APB register rules and queue refusals
+   * - ``dv/harness/ids_host_damage.cpp``
+     - status records and error counters of damaged streams against the
+       reference model's picture status
    * - ``dv/tests/run_top.sh``
      - stream and golden generation, parallel runs, verdicts
    * - ``dv/tests/top_tests.txt``
@@ -147,6 +150,18 @@ unwritten word fails.
      - not zero
    * - reserved words
      - zero
+
+A damaged stream (``--allow-errors``) may set ERROR, ERR_FLAGS, SLICE_COUNT
+and CONCEALED. With ``--model-status`` they are compared with the reference
+model's status of each picture, which the stream generator's check writes
+next to the expected frames. The model's error flags are mapped to the error
+classes of the Interface Specification, section 10.1, with uncovered
+macroblocks reported as MB_COUNT. SLICE_COUNT counts the slices the model
+decoded, dropped slices not included, and CONCEALED the macroblocks it
+concealed. At the end of the run every ERR_COUNTc of a class that no picture
+reported must read zero, and every other one at least the number of pictures
+that reported it, because the specification counts one event per report of
+each unit.
 
 At the end of a run PIC_COUNT, MB_COUNT and every ERR_COUNT are compared with
 the testbench's counts, STATUS must read idle and empty, QUEUE_HEAD must equal
@@ -522,6 +537,52 @@ also runs every check of section 3.
        explicit bi-prediction weights, QP 51, against ffmpeg
      - full
      - R1, F2, S3, S4, corner cases
+   * - ``sg-pcm-cabac-large``
+     - I_PCM in I and P slices under CABAC with engine re-initialization on
+       the large build (two bins per cycle), against ffmpeg
+     - full
+     - R1, corner cases
+   * - ``sg-far-mv-cavlc``, ``sg-far-mv-cabac`` and their ``-small`` variants
+     - motion vectors up to 670 samples left and right of and 230 samples
+       above and below an 80x64 picture, in eight directions, with quarter
+       sample fractions in both components, so that luma and chroma
+       interpolation read clamped samples only. Inter macroblocks sit among
+       intra ones, so every vector is the coded mvd. CAVLC uses every
+       partition size and two references, CABAC 16x16 partitions. Both
+       builds, against ffmpeg
+     - full
+     - corner cases, Inv3
+   * - ``sg-direct-poc0``, ``sg-direct-poc0-small``
+     - B pictures of B_Skip only under temporal direct and
+       weighted_bipred_idc 2, with co-located P macroblocks that are intra
+       (Intra 16x16 and I_PCM) or refer to a long-term IDR picture or to
+       short-term pictures. POC type 0 distances of up to 600 clip tb and td
+       at 127 and -128 and give DistScaleFactor of 1023 and -1024, whose
+       implicit weights fall back to 32 and 32, long-term pairs take the
+       default weights, and one list 1 is modified. Against ffmpeg
+     - full
+     - R1, corner cases
+   * - ``sg-direct-poc1``
+     - 37 pictures with POC type 1 (a three-entry cycle table,
+       offset_for_non_ref_pic -5, offset_for_top_to_bottom_field -1), a
+       frame_num wrap, MMCO 4 raising and later lowering
+       MaxLongTermFrameIdx so that a long-term picture is dropped, MMCO 1 and
+       3, and MMCO 2 dropping the long-term IDR picture, with temporal
+       direct B pictures whose distances depend on the POC. Against ffmpeg
+     - full
+     - R1, corner cases
+   * - ``dmg-cavlc-10`` to ``dmg-cavlc-32``, ``dmg-cabac-15`` to
+       ``dmg-cabac-37`` (8 tests)
+     - x264 IBBP streams of 128x96 with three slices per picture and an IDR
+       every four pictures, damaged by ``ids_streamgen damage SEED`` in
+       pictures 1 and later: bit flips in slice data, truncation at a random
+       byte, a dropped or repeated slice, a wrong first_mb_in_slice and a
+       slice moved so that it runs past the picture. The seeds give each
+       entropy mode every kind, and flips and truncation in I, P and B
+       slices. Frames against the model, status records and error counters
+       against the model's picture status, both builds
+     - full
+     - R6, corner cases
    * - ``sg-trunc-residual`` to ``sg-no-reference`` (17 tests)
      - the project-made damaged streams (truncation in residual and mvd data,
        macroblock overrun, CABAC termination, corrupt slices, saturation at
@@ -556,15 +617,50 @@ also runs every check of section 3.
      - later
      - R5, F1, F8, F9, F14
 
-6.4 Not covered
+6.4 Corner cases of the requirements
+------------------------------------
+
+The corner cases that the requirements name are covered by the tests listed
+below. The table also says what the earlier tests left out, which the tests
+of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
+add. MBAFF edges are not covered yet (section 8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Corner case
+     - Tests
+   * - Motion vectors far outside the picture
+     - ``sg-far-mv-*`` on both builds, in both entropy modes. Before them
+       only ``motion-edge`` reached past the edge, by about 24 samples, and
+       the ``ids_ref`` unit test.
+   * - Temporal direct with an intra or long-term co-located block
+     - ``sg-direct-poc0`` and ``sg-direct-poc1`` by construction. In
+       ``sg-mmco3-temporal`` MMCO 3 makes the picture that the co-located P
+       picture referred to long-term before the B picture, and its check
+       confirms a long-term list 0 entry and B_Skip macroblocks, but not the
+       co-located references. ``bframes-temporal`` and the x264 temporal
+       streams hold intra co-located blocks only where libx264 chose them.
+   * - Implicit weights at the limits of the POC distance
+     - ``sg-direct-poc0``, for direct blocks only, because the generator
+       writes no B macroblock other than B_Skip. ``weightb-implicit`` covers
+       small distances only.
+   * - I_PCM under CABAC with engine re-initialization
+     - ``sg-pcm-cabac`` (small build) and ``sg-pcm-cabac-large``, in I and
+       P slices.
+   * - POC type 1, MMCO 2 and 4
+     - ``sg-direct-poc1``. ``sg-ltref-cavlc`` and ``sg-ltref-cabac`` already
+       sent MMCO 2, and MMCO 4 with a limit that dropped no picture.
+
+6.5 Not covered
 ---------------
 
-The following are not covered by the top-level tests yet. libx264 keeps motion
-vectors within about 24 pixels of the picture edge, so vectors far outside the
-picture need a project-written stream. POC type 1 and MMCO 2 and 4 have no
-stream. The co-located motion records are checked for coverage only, not for
-content. The project-made streams run only in the full set, because they come
-from the stream generator's own target.
+The following are not covered by the top-level tests yet. The co-located
+motion records are checked for coverage only, not for content. Explicit B
+macroblocks with implicit weights at clipped POC distances have no stream.
+The project-made streams run only in the full set, because they come from the
+stream generator's own target.
 
 7. Cover points
 ===============
@@ -613,6 +709,9 @@ the runner checks against is ``dv/tests/cover_points.txt``.
      - a picture with a write error response reported it as specified
    * - ``damaged_picture_flagged``
      - a picture of a damaged stream completed with an error flag
+   * - ``damaged_picture_concealed``
+     - a picture of a damaged stream matched the model's status with
+       concealed macroblocks
 
 8. Known issues
 ===============
@@ -673,10 +772,6 @@ Each line gives the reason.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - Far motion vectors
-     - libx264 keeps motion vectors within about 24 pixels of the picture,
-       so vectors far outside the picture are covered by the ``ids_ref``
-       unit test only.
    * - ``sg-cabac-zero-words``
      - The block hangs in the first B picture of this CABAC stream with two
        slices and cabac_zero_words, after three pictures that match. The
@@ -687,6 +782,31 @@ Each line gives the reason.
        ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
        modify their lists differently. Not yet analysed. Outside CI (full
        set).
+   * - Uncovered macroblocks and SLICE_COUNT
+     - The block conceals macroblocks that no slice covered, as the model
+       does, but reports no error class for them, so a picture that lost a
+       slice has RESULT without ERROR, and it counts dropped slices in
+       SLICE_COUNT. The Interface Specification, section 10, asks for
+       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10`` and
+       ``dmg-cavlc-29`` fail for these reasons alone. Their frames match.
+   * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
+     - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
+       ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
+       is moved past the picture end or repeated, as in
+       ``sg-listmod-spatial``. Not yet analysed.
+   * - ``dmg-cabac-15``, ``-16``, ``-34``, ``-37``
+     - The block hangs, with nothing outstanding on the AXI port, in a CABAC
+       picture after a lost last slice of a B picture, a repeated slice, a
+       flipped bit and a wrong first_mb_in_slice. A dropped CABAC slice is
+       also flagged as CABAC_TERM besides SLICE_DROP. Single-kind runs show
+       hangs in undamaged B pictures after damaged ones as well. Not yet
+       analysed.
+   * - ``sg-direct-poc1``
+     - In every picture of this POC type 1 stream the block issues a
+       one-beat read on byte stream ID 0x04 outside the picture's stream.
+       The address repeats with the ring entry, which fits the POC cycle
+       table at PARAM_ADDR + 0x200 read on a stream ID instead of IDs 0x00
+       to 0x03 (Interface Specification, section 8.2). The frames match.
    * - Constrained intra in MBAFF
      - One x264 MBAFF stream with constrained intra prediction uses a
        left-dependent mode beside a mixed intra and inter field pair. ffmpeg

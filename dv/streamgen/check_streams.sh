@@ -47,6 +47,10 @@ cases=(
   "bipred_explicit_cabac|conf|testsrc2=size=176x144|10|-coder 1 -qp 26 $B2|explicit_bipred|pattern=WP list=1 idx=0 luma_flag=1"
   "bipred_explicit_cavlc|conf|mandelbrot=size=176x144|10|-coder 0 -qp 26 $B2|explicit_bipred|pattern=WPDENOM luma=7"
   "qp51_limit|conf|synth||||pattern=qpy=51"
+  "far_mv_cavlc|conf|synth||||pattern=type=P "
+  "far_mv_cabac|conf|synth||||pattern=type=P "
+  "direct_poc0|conf|synth||||pattern=type=B_Skip&&long_term=1&&type=I_PCM"
+  "direct_poc1|conf|synth||||pattern=type=B_Skip&&MMCO op=2&&MMCO op=4"
   "trunc_residual|err|synth||||"
   "trunc_mvd|err|synth||||"
   "overrun_skip|err|synth||||"
@@ -65,6 +69,20 @@ cases=(
   "slice_order|err|testsrc2=size=176x144|6|-coder 0 -qp 28 -bf 0 -x264-params slices=4|slice_order|error_pic=2 error_flags=0x90 intact_frames=2"
   "no_reference|err|testsrc2=size=176x144|5|-coder 0 -qp 28 -bf 0|no_reference|error_pic=0 error_flags=0x40"
 )
+
+# Seeded damage of x264 streams (ids_streamgen damage): bit flips in slice
+# data, truncation, dropped and repeated slices, a wrong first_mb_in_slice and
+# a slice running past the picture, in pictures 1 and later. The seeds are
+# chosen so that each entropy mode gets every kind, and flips and truncation
+# in I, P and B slices.
+D_CAVLC="-coder 0 -qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0"
+D_CABAC="-coder 1 -qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0"
+for seed in 10 15 29 32; do
+  cases+=("damage_cavlc_$seed|err|testsrc2=size=128x96|9|$D_CAVLC|damage:$seed:all|")
+done
+for seed in 15 16 34 37; do
+  cases+=("damage_cabac_$seed|err|testsrc2=size=128x96|9|$D_CABAC|damage:$seed:all|")
+done
 
 # ----------------------------------------------------------------------------
 # Helpers
@@ -92,6 +110,13 @@ picture_flags() {
   awk -v n="$2" '/^PIC / { if (k++ == n) { sub("errors=", "", $5); print $5 } }' "$1"
 }
 
+# Status per picture in decode order for the top-level harness: model error
+# flags, concealed macroblocks and slices decoded
+picture_status() {
+  awk '/^SLICE / { slices++ } /^CONCEAL / { concealed++ }
+       /^PIC / { sub("errors=", "", $5); print "picture", $5, concealed + 0, slices + 0; slices = concealed = 0 }' "$1"
+}
+
 # ----------------------------------------------------------------------------
 # One case; writes NAME.result
 # ----------------------------------------------------------------------------
@@ -111,8 +136,15 @@ run_case() {
     # shellcheck disable=SC2086
     ffmpeg -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$s.src.264" ||
       { record_fail "x264 encode"; return; }
-    "$sg" rewrite "$edits/$edit.edits" "$s.src.264" "$s.264" 2> "$s.rewrite.log" ||
-      { record_fail "rewrite: $(head -1 "$s.rewrite.log")"; return; }
+    if [[ "$edit" == damage:* ]]; then
+      IFS=: read -r _ seed kinds <<< "$edit"
+      "$sg" damage "$seed" "$kinds" "$s.src.264" "$s.264" > "$s.damage.log" 2>&1 ||
+        { record_fail "damage: $(head -1 "$s.damage.log")"; return; }
+      info="intact_frames=1"
+    else
+      "$sg" rewrite "$edits/$edit.edits" "$s.src.264" "$s.264" 2> "$s.rewrite.log" ||
+        { record_fail "rewrite: $(head -1 "$s.rewrite.log")"; return; }
+    fi
   fi
   read -r w h <<< "$(frame_size "$s.264")"
   [ -n "$w" ] || { record_fail "no SPS"; return; }
@@ -174,6 +206,7 @@ run_case() {
   # model decode, which is the expected output
   "$model" --trace "$s.trace" "$s.264" "$s.model.yuv" 2> "$s.model.log" || { record_fail "model failed"; return; }
   cp "$s.model.yuv" "$s.expected.yuv"
+  picture_status "$s.trace" > "$s.status"
   local pictures pics
   pictures=$("$sg" dump "$s.264" | grep -c '^SLICE.* slice=0 ')
   pics=$(grep -c '^PIC ' "$s.trace")
@@ -185,8 +218,16 @@ run_case() {
     flags=$(picture_flags "$s.trace" "$k")
     [ "$flags" = 0x0 ] || { record_fail "picture $k flagged $flags"; return; }
   done
-  flags=$(picture_flags "$s.trace" "$error_pic")
-  [ "$flags" != 0x0 ] || { record_fail "picture $error_pic not flagged"; return; }
+  if [ -z "$error_pic" ]; then
+    for ((k = 0; k < intact_frames; k++)); do
+      flags=$(picture_flags "$s.trace" "$k")
+      [ "$flags" = 0x0 ] || { record_fail "picture $k flagged $flags"; return; }
+    done
+    flags=$(awk '{ print $2 }' "$s.status" | sort -u | tr '\n' ' ')
+  else
+    flags=$(picture_flags "$s.trace" "$error_pic")
+    [ "$flags" != 0x0 ] || { record_fail "picture $error_pic not flagged"; return; }
+  fi
   if [ -n "$error_flags" ] && (((flags & error_flags) != error_flags)); then
     record_fail "picture $error_pic flagged $flags, expected $error_flags"
     return

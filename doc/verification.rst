@@ -593,6 +593,22 @@ also runs every check of section 3.
        inside its buffers
      - full
      - R6, F4, F5, S1
+   * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (13 tests)
+     - x264 MBAFF streams of rotating content woven into interlaced frames,
+       so that field and frame pairs mix: CABAC and CAVLC, I, P and B
+       pictures, spatial and temporal direct, implicit weights, 8x8
+       transform on and off, constrained intra, three slices with deblocking
+       offsets, widths 64 to 3840 (large) and 256 (small).
+       ``mbaff-colocated-rows`` and ``mbaff-colocated-spatial`` are B
+       streams with 8x4 and 4x8 partitions in field and frame macroblocks of
+       the co-located P pictures under direct_8x8_inference, for temporal
+       and spatial direct. ``mbaff-dbf-parity`` is a P stream whose field
+       macroblocks use field reference indices up to 7. The model matches
+       ffmpeg on each (``make model-check``). Explicit weights are not
+       covered, because libx264 refuses weighted P prediction with
+       interlaced coding, and no project-made MBAFF stream exists yet
+     - full
+     - R1, F12, F13, corner cases
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
      - CABAC I and P pictures
      - later
@@ -744,6 +760,8 @@ Each line gives the reason.
        filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
        ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
        slices but flags direct macroblocks of MBAFF B slices as unsupported.
+       The 13 ``mbaff-*`` tests of the full set stop on the same assertion
+       in their first picture.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against

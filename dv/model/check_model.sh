@@ -90,6 +90,23 @@ cases+=(
   "mbaff_noise|testsrc=size=176x144:rate=50,rotate=a=0.5*t:c=gray,noise=alls=15:allf=t,interlace=scan=tff|8|-coder 1 -qp 22 -bf 2 -refs 3 $il:tff=1|fields"
 )
 
+# The MBAFF streams of the top-level full set, with the same settings
+top="testsrc2=size=176x144:rate=50,rotate=a=t:c=gray"
+cases+=(
+  "top_mbaff_cabac_spatial|$top,interlace=scan=tff|10|-x264-params interlaced=1:tff=1:bframes=2:ref=3:direct=spatial:weightb=1:weightp=0:partitions=all|fields"
+  "top_mbaff_cabac_temporal|$top,interlace=scan=bff|10|-x264-params interlaced=1:bff=1:bframes=2:ref=3:direct=temporal:weightb=0:weightp=0:b-pyramid=0|fields"
+  "top_mbaff_cavlc_spatial|$top,interlace=scan=bff|10|-x264-params cabac=0:interlaced=1:bff=1:bframes=2:ref=2:direct=spatial:weightb=1:weightp=0:slices=3|fields"
+  "top_mbaff_cavlc_temporal|$top,interlace=scan=tff|10|-x264-params cabac=0:interlaced=1:tff=1:bframes=2:ref=2:direct=temporal:weightp=0:8x8dct=0:partitions=all|fields"
+  "top_mbaff_cip|testsrc=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=bff|8|-x264-params cabac=0:interlaced=1:bff=1:bframes=2:weightp=0:constrained-intra=1|fields"
+  "top_mbaff_slices_idc|$top,interlace=scan=tff|10|-x264-params interlaced=1:tff=1:bframes=2:weightp=0:slices=3:deblock=2,-1|fields"
+  "top_mbaff_64|testsrc2=size=64x64:rate=50,rotate=a=4*t:c=gray,interlace=scan=tff|10|-x264-params interlaced=1:tff=1:bframes=2:weightp=0|fields"
+  "top_mbaff_256|testsrc2=size=256x64:rate=50,rotate=a=t:c=gray,interlace=scan=bff|6|-x264-params interlaced=1:bff=1:bframes=2:weightp=0|fields"
+  "top_mbaff_3840|testsrc2=size=3840x32:rate=50,scroll=h=0.01,interlace=scan=tff|3|-x264-params interlaced=1:tff=1:bframes=1:weightp=0"
+  "top_mbaff_colocated_rows|$top,interlace=scan=tff|10|-x264-params interlaced=1:tff=1:bframes=3:ref=3:direct=auto:weightp=0:b-pyramid=0:partitions=all:subme=9|fields"
+  "top_mbaff_colocated_spatial|$top,interlace=scan=bff|10|-x264-params interlaced=1:bff=1:bframes=3:ref=3:direct=spatial:weightp=0:b-pyramid=0:partitions=all:subme=9|fields"
+  "top_mbaff_dbf_parity|$top,interlace=scan=bff|8|-x264-params interlaced=1:bff=1:bframes=0:ref=4:weightp=0:partitions=all|fields"
+)
+
 # First differing frame and macroblock of two I420 files
 first_difference() {
   local a=$1 b=$2 w=$3 h=$4 off fs r x y

@@ -609,6 +609,17 @@ also runs every check of section 3.
        interlaced coding, and no project-made MBAFF stream exists yet
      - full
      - R1, F12, F13, corner cases
+   * - ``sg-mbaff-deblock2``
+     - an x264 MBAFF CABAC IBBP stream of four slices per picture whose
+       slices are all rewritten to disable_deblocking_filter_idc 2, against
+       ffmpeg. In its eight pictures 69 top edges between a frame pair
+       and a field pair lie on a slice boundary, with inter and intra pairs
+       on both sides, and 87 left and top mixed edges lie inside
+       slices, some with an intra pair beside an inter pair. No left mixed
+       edge falls on a slice boundary, and the content is libx264's choice,
+       not a controlled pattern
+     - full
+     - R1, corner cases
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
      - CABAC I and P pictures
      - later
@@ -639,7 +650,10 @@ also runs every check of section 3.
 The corner cases that the requirements name are covered by the tests listed
 below. The table also says what the earlier tests left out, which the tests
 of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
-add. MBAFF edges are not covered yet (section 8).
+add. MBAFF edges between frame and field pairs, a slice boundary under
+disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-deblock2``
+and the ``mbaff-*`` tests, which fail until MBAFF deblocking is built
+(section 8).
 
 .. list-table::
    :header-rows: 1
@@ -760,8 +774,8 @@ Each line gives the reason.
        filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
        ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
        slices but flags direct macroblocks of MBAFF B slices as unsupported.
-       The 13 ``mbaff-*`` tests of the full set stop on the same assertion
-       in their first picture.
+       The 13 ``mbaff-*`` tests and ``sg-mbaff-deblock2`` of the full set
+       stop on the same assertion in their first picture.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against

@@ -764,7 +764,10 @@ error was found and the rest of the slice, up to the next slice's first
 macroblock or the end of the picture, are concealed. A macroblock completed
 before the error is kept. A slice whose first_mb_in_slice is not beyond the last
 decoded macroblock, or lies outside the picture, is dropped and flagged as
-SLICE_DROP. A repeated slice is dropped this way. Macroblocks that no slice
+SLICE_DROP. Under CAVLC a slice is truncated when an mb_skip_run or a
+macroblock reads the rbsp_stop_one_bit or a later bit, whatever those bits
+decode to, and that macroblock is concealed. Under CABAC it is truncated when
+the arithmetic decoder reads past the end of the NAL unit. A repeated slice is dropped this way. Macroblocks that no slice
 covers, because a slice was lost or dropped, are concealed the same way and
 flagged as MB_COUNT. CONCEALED counts every concealed macroblock. Each picture
 reports every class it saw in ERR_FLAGS, and ERR_COUNTc counts at least one

@@ -588,9 +588,10 @@ also runs every check of section 3.
        macroblock overrun, CABAC termination, corrupt slices, saturation at
        QP 51, missing references, slice order, concealment with
        disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
-       reference model's decode: error flags and concealment are allowed,
-       the frames must match, the block must not hang and must write only
-       inside its buffers
+       reference model's decode: the frames must match, the block must not
+       hang and must write only inside its buffers. All but
+       ``sg-slice-order`` and ``sg-no-reference`` also compare each status
+       record and the error counters with the model's status
      - full
      - R6, F4, F5, S1
    * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (13 tests)
@@ -821,6 +822,11 @@ Each line gives the reason.
        SLICE_COUNT. The Interface Specification, section 10, asks for
        MB_COUNT and counts decoded slices only. ``dmg-cavlc-10`` and
        ``dmg-cavlc-29`` fail for these reasons alone. Their frames match.
+       ``sg-slice-order`` and ``sg-no-reference`` run without the model
+       status for the same reason. In ``sg-no-reference`` the block also
+       leaves out of SLICE_COUNT the P slice that it closes at its first
+       macroblock for want of a reference, which the specification counts
+       as a closed slice.
    * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
      - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
        ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice

@@ -26,6 +26,10 @@ const int kPSubH[4]  = {8, 4, 8, 4};
 
 inline int blk_of(int x, int y) { return kBlkIdx[(y >> 2) * 4 + (x >> 2)]; }
 
+// CAVLC syntax never reads the rbsp_stop_one_bit, so a read of it or of a
+// later bit means the slice data ended early
+bool past_slice_data(const BitReader &r, bool cabac) { return r.overrun() || (!cabac && r.pos() > r.stop_bit_pos()); }
+
 }  // namespace
 
 // ============================================================================
@@ -242,7 +246,7 @@ void Decoder::decode_slice_data(BitReader &r) {
     while (more) {
         if (sh_.type() != 2 && !pps.cabac) {
             int run = int(r.ue());
-            if (r.overrun() || run > num_mbs_) {
+            if (past_slice_data(r, false) || run > num_mbs_) {
                 err_flag = kErrTruncated;
                 error    = true;
                 break;
@@ -314,7 +318,7 @@ void Decoder::decode_slice_data(BitReader &r) {
         }
         if (!top) bottom_skip = -1;
         if (!decode_mb(r, addr, skipped, field, coded)) {
-            err_flag = r.overrun() ? kErrTruncated : kErrSyntax;
+            err_flag = past_slice_data(r, pps.cabac) ? kErrTruncated : kErrSyntax;
             error    = true;
             break;
         }
@@ -379,7 +383,7 @@ bool Decoder::decode_mb(BitReader &r, int addr, bool skipped, bool field, bool f
         prev_mb_had_delta_ = false;
     } else {
         bool ok = pps_active_->cabac ? parse_mb_cabac(mb) : parse_mb_cavlc(r, mb);
-        if (!ok || r.overrun()) {
+        if (!ok || past_slice_data(r, pps_active_->cabac)) {
             mb = MbData{};
             return false;
         }

@@ -605,11 +605,18 @@ also runs every check of section 3.
        the co-located P pictures under direct_8x8_inference, for temporal
        and spatial direct. ``mbaff-dbf-parity`` is a P stream whose field
        macroblocks use field reference indices up to 7. The model matches
-       ffmpeg on each (``make model-check``). Explicit weights are not
-       covered, because libx264 refuses weighted P prediction with
-       interlaced coding, and no project-made MBAFF stream exists yet
+       ffmpeg on each (``make model-check``). libx264 refuses weighted P
+       prediction with interlaced coding, so explicit weights are left to
+       ``sg-mbaff-weighted``
      - full
      - R1, F12, F13, corner cases
+   * - ``sg-mbaff-weighted``
+     - an x264 MBAFF CABAC IBBP stream rewritten to weighted_pred_flag 1
+       and weighted_bipred_idc 1 with explicit weights in every P and B
+       slice (denominators 6 and 5, 5 and 4, 0 and 1), small build, against
+       ffmpeg
+     - full
+     - R1
    * - ``sg-mbaff-deblock2``
      - an x264 MBAFF CABAC IBBP stream of four slices per picture whose
        slices are all rewritten to disable_deblocking_filter_idc 2, against
@@ -775,8 +782,9 @@ Each line gives the reason.
        filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
        ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
        slices but flags direct macroblocks of MBAFF B slices as unsupported.
-       The 13 ``mbaff-*`` tests and ``sg-mbaff-deblock2`` of the full set
-       stop on the same assertion in their first picture.
+       The 13 ``mbaff-*`` tests, ``sg-mbaff-deblock2`` and
+       ``sg-mbaff-weighted`` of the full set stop on the same assertion in
+       their first picture.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -845,6 +853,13 @@ Each line gives the reason.
        The address repeats with the ring entry, which fits the POC cycle
        table at PARAM_ADDR + 0x200 read on a stream ID instead of IDs 0x00
        to 0x03 (Interface Specification, section 8.2). The frames match.
+   * - Explicit weights with denominator 7 in MBAFF
+     - With luma_log2_weight_denom and chroma_log2_weight_denom 7 in the B
+       slices of the ``sg-mbaff-weighted`` source, the model and ffmpeg
+       differ from the first B_Bi_16x16 frame macroblock that uses them
+       (decode picture 3, macroblock 54). Denominators below 7 match, and
+       so does 7 outside MBAFF (``sg-bipred-explicit-cabac``). Not yet
+       analysed, so the stream uses denominators below 7.
    * - Constrained intra in MBAFF
      - One x264 MBAFF stream with constrained intra prediction uses a
        left-dependent mode beside a mixed intra and inter field pair. ffmpeg

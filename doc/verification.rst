@@ -856,8 +856,8 @@ Each line gives the reason.
    * - Explicit weights with denominator 7 in MBAFF
      - With luma_log2_weight_denom and chroma_log2_weight_denom 7 in the B
        slices of the ``sg-mbaff-weighted`` source, the model and ffmpeg
-       differ from the first B_Bi_16x16 frame macroblock that uses them
-       (decode picture 3, macroblock 54). Denominators below 7 match, and
+       differ first in a B_Bi_Bi_16x8 frame macroblock (decode picture 3,
+       MBAFF address 55, list 0 index 1 in its upper partition). Denominators below 7 match, and
        so does 7 outside MBAFF (``sg-bipred-explicit-cabac``). Not yet
        analysed, so the stream uses denominators below 7.
    * - Constrained intra in MBAFF

@@ -151,7 +151,7 @@ Bit      Name               Cause
 =======  =================  ================================================================
 0x001    syntax             Invalid code or value out of range in slice data or a header.
 0x002    truncated          CAVLC syntax read the rbsp_stop_one_bit, or data ran past the
-                           end of the NAL unit.
+                            end of the NAL unit.
 0x004    mb_overrun         Macroblock count ran past the end of the picture.
 0x008    cabac_end          end_of_slice_flag disagrees with the end of the NAL unit.
 0x010    slice_order        first_mb_in_slice not above the last decoded macroblock.
@@ -319,22 +319,22 @@ model is known to match ffmpeg on each of them. All but top_mbaff_3840 are
 also checked for field and frame macroblocks. The last run took about 75
 seconds for the whole check.
 
-==========================  ========  =================================================  ======
-Stream                      Size      Encoder settings                                   Result
-==========================  ========  =================================================  ======
-top_mbaff_cabac_spatial     176x144   CABAC, 2 B, spatial direct, weightb, all parts     match
-top_mbaff_cabac_temporal    176x144   CABAC, 2 B, temporal direct, bff                   match
-top_mbaff_cavlc_spatial     176x144   CAVLC, 2 B, spatial direct, weightb, 3 slices      match
-top_mbaff_cavlc_temporal    176x144   CAVLC, 2 B, temporal direct, no 8x8, all parts     match
-top_mbaff_cip               176x144   CAVLC, 2 B, constrained intra, bff                 match
-top_mbaff_slices_idc        176x144   CABAC, 2 B, 3 slices, deblock 2,-1                 match
-top_mbaff_64                64x64     CABAC, 2 B                                         match
-top_mbaff_256               256x64    CABAC, 2 B, bff                                    match
-top_mbaff_3840              3840x32   CABAC, 1 B, scrolling                              match
-top_mbaff_colocated_rows    176x144   CABAC, 3 B, temporal direct, all parts, subme 9    match
-top_mbaff_colocated_spatial 176x144   CABAC, 3 B, spatial direct, all parts, subme 9     match
-top_mbaff_dbf_parity        176x144   CABAC, P only, 4 references, all parts             match
-==========================  ========  =================================================  ======
+=============================  ========  =================================================  ======
+Stream                         Size      Encoder settings                                   Result
+=============================  ========  =================================================  ======
+top_mbaff_cabac_spatial        176x144   CABAC, 2 B, spatial direct, weightb, all parts     match
+top_mbaff_cabac_temporal       176x144   CABAC, 2 B, temporal direct, bff                   match
+top_mbaff_cavlc_spatial        176x144   CAVLC, 2 B, spatial direct, weightb, 3 slices      match
+top_mbaff_cavlc_temporal       176x144   CAVLC, 2 B, temporal direct, no 8x8, all parts     match
+top_mbaff_cip                  176x144   CAVLC, 2 B, constrained intra, bff                 match
+top_mbaff_slices_idc           176x144   CABAC, 2 B, 3 slices, deblock 2,-1                 match
+top_mbaff_64                   64x64     CABAC, 2 B                                         match
+top_mbaff_256                  256x64    CABAC, 2 B, bff                                    match
+top_mbaff_3840                 3840x32   CABAC, 1 B, scrolling                              match
+top_mbaff_colocated_rows       176x144   CABAC, 3 B, temporal direct, all parts, subme 9    match
+top_mbaff_colocated_spatial    176x144   CABAC, 3 B, spatial direct, all parts, subme 9     match
+top_mbaff_dbf_parity           176x144   CABAC, P only, 4 references, all parts             match
+=============================  ========  =================================================  ======
 
 I_PCM, explicit bi-prediction weights, long-term references with MMCO and
 disable_deblocking_filter_idc 2 are decoded by the model but are not produced

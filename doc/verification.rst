@@ -19,7 +19,11 @@ Nothing the encoder produces is committed. Inputs the project writes itself
 (the custom scaling matrix file) are kept in ``dv/tests/cases``. The full set
 also decodes the project-made streams of the stream generator, with the golden
 output that the generator's own check produced: ffmpeg's decode for conforming
-streams and the reference model's decode for damaged ones.
+streams and the reference model's decode for damaged ones. That check runs
+ffmpeg with ``-cpuflags 0``, because ffmpeg's SIMD code for explicit
+bi-prediction with a weight denominator of 7 gives other samples than its C
+code in MBAFF B slices (first seen in a B_Bi_Bi_16x8 frame macroblock of the
+``sg-mbaff-weighted`` stream), while the model matches the C code.
 
 The parts of the testbench are listed below.
 
@@ -613,8 +617,8 @@ also runs every check of section 3.
    * - ``sg-mbaff-weighted``
      - an x264 MBAFF CABAC IBBP stream rewritten to weighted_pred_flag 1
        and weighted_bipred_idc 1 with explicit weights in every P and B
-       slice (denominators 6 and 5, 5 and 4, 0 and 1), small build, against
-       ffmpeg
+       slice (denominators 6 and 5, 5 and 4, 7 and 7, 0 and 1), small
+       build, against ffmpeg
      - full
      - R1
    * - ``sg-mbaff-deblock2``
@@ -853,13 +857,6 @@ Each line gives the reason.
        The address repeats with the ring entry, which fits the POC cycle
        table at PARAM_ADDR + 0x200 read on a stream ID instead of IDs 0x00
        to 0x03 (Interface Specification, section 8.2). The frames match.
-   * - Explicit weights with denominator 7 in MBAFF
-     - With luma_log2_weight_denom and chroma_log2_weight_denom 7 in the B
-       slices of the ``sg-mbaff-weighted`` source, the model and ffmpeg
-       differ first in a B_Bi_Bi_16x8 frame macroblock (decode picture 3,
-       MBAFF address 55, list 0 index 1 in its upper partition). Denominators below 7 match, and
-       so does 7 outside MBAFF (``sg-bipred-explicit-cabac``). Not yet
-       analysed, so the stream uses denominators below 7.
    * - Constrained intra in MBAFF
      - One x264 MBAFF stream with constrained intra prediction uses a
        left-dependent mode beside a mixed intra and inter field pair. ffmpeg

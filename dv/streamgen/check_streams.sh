@@ -48,7 +48,7 @@ cases=(
   "bipred_explicit_cavlc|conf|mandelbrot=size=176x144|10|-coder 0 -qp 26 $B2|explicit_bipred|pattern=WPDENOM luma=7"
   "qp51_limit|conf|synth||||pattern=qpy=51"
   "mbaff_deblock2|conf|testsrc2=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=tff|8|-coder 1 -qp 28 -bf 2 -flags +ildct -x264-params interlaced=1:tff=1:slices=4:b-adapt=0|deblock2|pattern=disable_deblocking=2&&PAIR .* field=1 &&PAIR .* field=0 "
-  "mbaff_weighted|conf|testsrc2=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=bff|8|-coder 1 -qp 26 -bf 2 -refs 2 -flags +ildct -x264-params interlaced=1:bff=1:b-adapt=0:weightp=0|mbaff_weighted|pattern=WPDENOM luma=6&&WPDENOM luma=0&&PAIR .* field=1 "
+  "mbaff_weighted|conf|testsrc2=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=bff|8|-coder 1 -qp 26 -bf 2 -refs 2 -flags +ildct -x264-params interlaced=1:bff=1:b-adapt=0:weightp=0|mbaff_weighted|pattern=WPDENOM luma=7&&WPDENOM luma=0&&PAIR .* field=1 "
   "far_mv_cavlc|conf|synth||||pattern=type=P "
   "far_mv_cabac|conf|synth||||pattern=type=P "
   "direct_poc0|conf|synth||||pattern=type=B_Skip&&long_term=1&&type=I_PCM"
@@ -97,7 +97,9 @@ frame_size() {
 # Decodes a conforming stream with both decoders and compares them
 decode_conforming() {
   local s=$1 w=$2 h=$3
-  ffmpeg -v error -y -i "$s.264" -f rawvideo -pix_fmt yuv420p "$s.ffmpeg.yuv" 2> "$s.ffmpeg.log" ||
+  # ffmpeg's SIMD bi-prediction with a weight denominator of 7 differs from
+  # its own C code in MBAFF B slices, so the golden decode uses the C code
+  ffmpeg -v error -cpuflags 0 -y -i "$s.264" -f rawvideo -pix_fmt yuv420p "$s.ffmpeg.yuv" 2> "$s.ffmpeg.log" ||
     { echo "ffmpeg failed"; return 1; }
   [ -s "$s.ffmpeg.log" ] && { echo "ffmpeg reported: $(head -1 "$s.ffmpeg.log")"; return 1; }
   "$model" --trace "$s.trace" "$s.264" "$s.model.yuv" 2> "$s.model.log" || { echo "model failed"; return 1; }

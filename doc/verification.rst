@@ -614,6 +614,19 @@ also runs every check of section 3.
        ``sg-mbaff-weighted``
      - full
      - R1, F12, F13, corner cases
+   * - ``sg-mbaff-mixed``, ``sg-mbaff-mixed-small``
+     - a project-written CAVLC MBAFF stream of 6x3 pairs and five pictures
+       whose frame and field pairs alternate in a checkerboard that moves
+       from picture to picture, so that every pair edge joins a frame pair
+       and a field pair (frame over field, field over frame, side by side).
+       Every macroblock is I_PCM or P_L0_16x16 with field or frame reference
+       indices, so intra and inter macroblocks meet on both sides of mixed
+       edges. Four slices start mid-row with disable_deblocking_filter_idc
+       2, 0, 2 and 1, so the third slice meets pairs of the other kind on
+       its left and top slice edges under idc 2. Both builds, against
+       ffmpeg
+     - full
+     - R1, corner cases
    * - ``sg-mbaff-weighted``
      - an x264 MBAFF CABAC IBBP stream rewritten to weighted_pred_flag 1
        and weighted_bipred_idc 1 with explicit weights in every P and B
@@ -662,10 +675,10 @@ also runs every check of section 3.
 The corner cases that the requirements name are covered by the tests listed
 below. The table also says what the earlier tests left out, which the tests
 of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
-add. MBAFF edges between frame and field pairs, a slice boundary under
-disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-deblock2``
-and the ``mbaff-*`` tests, which fail until MBAFF deblocking is built
-(section 8).
+add. MBAFF edges between frame and field pairs, slice boundaries under
+disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-mixed``,
+``sg-mbaff-deblock2`` and the ``mbaff-*`` tests, which fail until MBAFF
+deblocking is built (section 8).
 
 .. list-table::
    :header-rows: 1
@@ -786,9 +799,8 @@ Each line gives the reason.
        filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
        ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
        slices but flags direct macroblocks of MBAFF B slices as unsupported.
-       The 13 ``mbaff-*`` tests, ``sg-mbaff-deblock2`` and
-       ``sg-mbaff-weighted`` of the full set stop on the same assertion in
-       their first picture.
+       The 13 ``mbaff-*`` tests and the four ``sg-mbaff-*`` tests of the
+       full set stop on the same assertion in their first picture.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against

@@ -257,6 +257,84 @@ bool build_direct_poc1(CaseResult &r) {
     return build_direct(r, plan, 1, 5);
 }
 
+// ============================================================================
+// MBAFF frame and field pairs side by side
+// ============================================================================
+// CAVLC pictures of 6x3 macroblock pairs, written pair by pair. Field and
+// frame pairs alternate in a checkerboard that moves with the picture, so
+// every pair edge joins a frame pair and a field pair: frame over field,
+// field over frame and side by side. Each macroblock is I_PCM or
+// P_L0_16x16 without residual, so neither syntax element depends on its
+// neighbours. Slices start mid-row, and their disable_deblocking_filter_idc
+// takes the values 2, 0, 2 and 1 in turn, so the third slice meets pairs of
+// the other kind on its left and top edges without filtering them.
+struct PairSlice {
+    int first_pair;
+    int end_pair;
+    int idc;
+};
+
+void mbaff_mb(BitWriter &w, Random &rng, bool p_slice, bool field, int refs, bool intra) {
+    if (intra) {
+        Mb mb;
+        noise_pcm(rng, mb);
+        w.ue(p_slice ? 30 : 25);
+        w.align_zero();
+        w.bytes(mb.pcm, 384);
+        return;
+    }
+    int range = field ? 2 * refs : refs;
+    w.ue(0);
+    if (range > 1) w.te(uint32_t(rng.range(0, range - 1)), uint32_t(range - 1));
+    w.se(rng.range(-40, 40));
+    w.se(rng.range(-24, 24));
+    w.ue(0);
+}
+
+bool build_mbaff_mixed(CaseResult &r) {
+    const int width = 6, rows = 3, pairs = width * rows;
+    Stream    s(width, 2 * rows, false, 2);
+    s.sps.frame_mbs_only = false;
+    s.sps.mbaff          = true;
+    s.parameter_sets();
+    Random rng(0x4D42);
+
+    std::vector<PairSlice> slices = {{0, 4, 2}, {4, 8, 0}, {8, 13, 2}, {13, pairs, 1}};
+    for (int k = 0; k < 5; ++k) {
+        bool p_slice = k > 0;
+        int  refs    = std::min(k, 2);
+        for (const PairSlice &ps : slices) {
+            SliceHeader sh;
+            sh.nal_type              = k ? 1 : 5;
+            sh.nal_ref_idc           = 1;
+            sh.first_mb              = ps.first_pair;
+            sh.slice_type            = p_slice ? kSliceP : kSliceI;
+            sh.frame_num             = k;
+            sh.num_ref_override      = p_slice;
+            sh.num_ref_idx_active[0] = std::max(1, refs);
+            sh.slice_qp_delta        = 2;
+            sh.disable_deblocking    = ps.idc;
+            sh.alpha_offset_div2     = ps.idc == 0 ? 2 : 0;
+            sh.beta_offset_div2      = ps.idc == 0 ? -1 : 0;
+            BitWriter w;
+            write_slice_header(w, s.sps, s.pps, sh);
+            for (int pair = ps.first_pair; pair < ps.end_pair; ++pair) {
+                int  x = pair % width, y = pair / width;
+                bool field = ((x + y + k) & 1) != 0;
+                for (int bottom = 0; bottom < 2; ++bottom) {
+                    if (p_slice) w.ue(0);
+                    if (!bottom) w.bit(field);
+                    mbaff_mb(w, rng, p_slice, field, refs, !p_slice || rng.chance(35));
+                }
+            }
+            w.trailing();
+            append_nal(s.bytes, 1, sh.nal_type, w.data());
+        }
+    }
+    r.stream = s.bytes;
+    return true;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -268,6 +346,7 @@ const std::vector<CaseEntry> &corner_cases() {
         {"far_mv_cabac", "vectors far outside the picture in eight directions, CABAC", build_far_mv_cabac},
         {"direct_poc0", "temporal direct and implicit weights at clipped POC distances", build_direct_poc0},
         {"direct_poc1", "POC type 1 cycle, MMCO 2 and 4, temporal direct", build_direct_poc1},
+        {"mbaff_mixed", "MBAFF frame and field pairs side by side, slices under idc 2", build_mbaff_mixed},
     };
     return cases;
 }

@@ -94,8 +94,9 @@ void write_sps(BitWriter &w, const Sps &sps) {
     w.ue(uint32_t(sps.max_num_ref_frames));
     w.bit(0);
     w.ue(uint32_t(sps.width_mbs - 1));
-    w.ue(uint32_t(sps.height_mbs - 1));
-    w.bit(1);
+    w.ue(uint32_t(sps.height_mbs / (sps.frame_mbs_only ? 1 : 2) - 1));
+    w.bit(sps.frame_mbs_only);
+    if (!sps.frame_mbs_only) w.bit(sps.mbaff);
     w.bit(sps.direct_8x8_inference);
     w.bit(0);
     w.bit(0);

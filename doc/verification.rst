@@ -575,6 +575,13 @@ also runs every check of section 3.
        direct B pictures whose distances depend on the POC. Against ffmpeg
      - full
      - R1, corner cases
+   * - ``sg-cabac-slice-drop``
+     - the x264 CABAC source of the damaged streams with one change: the
+       last slice of the second IDR picture starts at macroblock 20, inside
+       the slice before it, so it must be dropped and its macroblocks
+       concealed. Against the model, status record included
+     - full
+     - R6
    * - ``dmg-cavlc-10`` to ``dmg-cavlc-32``, ``dmg-cabac-15`` to
        ``dmg-cabac-37`` (8 tests)
      - x264 IBBP streams of 128x96 with three slices per picture and an IDR
@@ -856,10 +863,12 @@ Each line gives the reason.
        ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
        is moved past the picture end or repeated, as in
        ``sg-listmod-spatial``. Not yet analysed.
-   * - ``dmg-cabac-15``, ``-16``, ``-34``, ``-37``
+   * - ``dmg-cabac-15``, ``-16``, ``-34``, ``-37``, ``sg-cabac-slice-drop``
      - The block hangs, with nothing outstanding on the AXI port, in a CABAC
        picture after a lost last slice of a B picture, a repeated slice, a
-       flipped bit and a wrong first_mb_in_slice. A dropped CABAC slice is
+       flipped bit and a wrong first_mb_in_slice. Three of the four and
+       ``sg-cabac-slice-drop`` drop a slice, which section 7 of the
+       architecture document says the entropy decoder must not parse. A dropped CABAC slice is
        also flagged as CABAC_TERM besides SLICE_DROP. Single-kind runs show
        hangs in undamaged B pictures after damaged ones as well. Not yet
        analysed.

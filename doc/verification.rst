@@ -867,11 +867,11 @@ Each line gives the reason.
      - The block hangs, with nothing outstanding on the AXI port, in a CABAC
        picture after a lost last slice of a B picture, a repeated slice, a
        flipped bit and a wrong first_mb_in_slice. Three of the four and
-       ``sg-cabac-slice-drop`` drop a slice, which section 7 of the
-       architecture document says the entropy decoder must not parse. A dropped CABAC slice is
-       also flagged as CABAC_TERM besides SLICE_DROP. Single-kind runs show
-       hangs in undamaged B pictures after damaged ones as well. Not yet
-       analysed.
+       ``sg-cabac-slice-drop`` drop a slice, which the entropy decoder must
+       not parse (Idstein-AVCD Decoder Architecture, section 7). A dropped
+       CABAC slice is also flagged as SYNTAX or CABAC_TERM besides
+       SLICE_DROP. Single-kind runs show hangs in undamaged B pictures after
+       damaged ones as well. Not yet analysed.
    * - ``sg-direct-poc1``
      - In every picture of this POC type 1 stream the block issues a
        one-beat read on byte stream ID 0x04 outside the picture's stream.

@@ -605,7 +605,7 @@ also runs every check of section 3.
        record and the error counters with the model's status
      - full
      - R6, F4, F5, S1
-   * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (13 tests)
+   * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (12 tests)
      - x264 MBAFF streams of rotating content woven into interlaced frames,
        so that field and frame pairs mix: CABAC and CAVLC, I, P and B
        pictures, spatial and temporal direct, implicit weights, 8x8
@@ -806,7 +806,7 @@ Each line gives the reason.
        filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
        ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
        slices but flags direct macroblocks of MBAFF B slices as unsupported.
-       The 13 ``mbaff-*`` tests and the four ``sg-mbaff-*`` tests of the
+       The 12 ``mbaff-*`` tests and the four ``sg-mbaff-*`` tests of the
        full set stop on the same assertion in their first picture.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs

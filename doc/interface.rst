@@ -762,20 +762,23 @@ A slice that ends early, holds illegal syntax, runs past the picture or ends its
 CABAC data in the wrong place is closed and flagged. The macroblock in which the
 error was found and the rest of the slice, up to the next slice's first
 macroblock or the end of the picture, are concealed. A macroblock completed
-before the error is kept. A slice whose first_mb_in_slice is not beyond the last
-decoded macroblock, or lies outside the picture, is dropped and flagged as
-SLICE_DROP. Under CAVLC a slice is truncated when an mb_skip_run or a
-macroblock reads the rbsp_stop_one_bit or a later bit, whatever those bits
-decode to, and that macroblock is concealed. Under CABAC it is truncated when
-the arithmetic decoder reads past the end of the NAL unit. A repeated slice is dropped this way. Macroblocks that no slice
-covers, because a slice was lost or dropped, are concealed the same way and
-flagged as MB_COUNT. CONCEALED counts every concealed macroblock. Each picture
-reports every class it saw in ERR_FLAGS, and ERR_COUNTc counts at least one
-event for each picture that reports class c. A concealed macroblock copies the co-located pixels of the nearest
-reference (smallest POC distance, ties to the lower slot) with zero motion and no
+before the error is kept. Under CAVLC a slice ends early when an mb_skip_run or
+a macroblock reads the rbsp_stop_one_bit or a later bit, whatever those bits
+decode to. Under CABAC it ends early when the arithmetic decoder reads past the
+end of the NAL unit.
+
+A slice whose first_mb_in_slice is not beyond the last decoded macroblock, or
+lies outside the picture, is dropped and flagged as SLICE_DROP. A repeated slice
+is dropped this way. Macroblocks that no slice covers, because a slice was lost
+or dropped, are concealed and flagged as MB_COUNT.
+
+A concealed macroblock copies the co-located pixels of the nearest reference
+(smallest POC distance, ties to the lower slot) with zero motion and no
 residual, and is deblocked as a skipped inter macroblock. Without any reference
 it is mid-grey (128). A list entry without a picture is replaced by the
-concealment reference.
+concealment reference. CONCEALED counts every concealed macroblock. Each picture
+reports every class it saw in ERR_FLAGS, and ERR_COUNTc counts at least one
+event for each picture that reports class c.
 
 Values pushed past the standard's ranges by corrupt but legal syntax are
 saturated and flagged as RANGE. An AXI error response is counted and flagged, and

@@ -583,15 +583,17 @@ also runs every check of section 3.
      - full
      - R6
    * - ``dmg-cavlc-10`` to ``dmg-cavlc-32``, ``dmg-cabac-15`` to
-       ``dmg-cabac-37`` (8 tests)
+       ``dmg-cabac-37`` (8 tests), ``dmg-cabac-flip``, ``dmg-cabac-trunc``
      - x264 IBBP streams of 128x96 with three slices per picture and an IDR
        every four pictures, damaged by ``ids_streamgen damage SEED`` in
        pictures 1 and later: bit flips in slice data, truncation at a random
        byte, a dropped or repeated slice, a wrong first_mb_in_slice and a
        slice moved so that it runs past the picture. The seeds give each
        entropy mode every kind, and flips and truncation in I, P and B
-       slices. Frames against the model, status records and error counters
-       against the model's picture status, both builds
+       slices. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` apply one kind
+       only, to the last slices of B, P and I pictures. Frames against the
+       model, status records and error counters against the model's
+       picture status, both builds
      - full
      - R6, corner cases
    * - ``sg-trunc-residual`` to ``sg-no-reference`` (17 tests)
@@ -866,15 +868,18 @@ Each line gives the reason.
        ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
        is moved past the picture end or repeated, as in
        ``sg-listmod-spatial``. Not yet analysed.
-   * - ``dmg-cabac-15``, ``-16``, ``-34``, ``-37``, ``sg-cabac-slice-drop``
+   * - ``dmg-cabac-*``, ``sg-cabac-slice-drop``
      - The block hangs, with nothing outstanding on the AXI port, in a CABAC
        picture after a lost last slice of a B picture, a repeated slice, a
-       flipped bit and a wrong first_mb_in_slice. Three of the four and
-       ``sg-cabac-slice-drop`` drop a slice, which the entropy decoder must
-       not parse (Idstein-AVCD Decoder Architecture, section 7). A dropped
-       CABAC slice is also flagged as SYNTAX or CABAC_TERM besides
-       SLICE_DROP. Single-kind runs show hangs in undamaged B pictures after
-       damaged ones as well. Not yet analysed.
+       flipped bit and a wrong first_mb_in_slice. Three of the four seeded
+       tests and ``sg-cabac-slice-drop`` drop a slice, which the entropy
+       decoder must not parse (Idstein-AVCD Decoder Architecture, section
+       7). A dropped CABAC slice is also flagged as SYNTAX or CABAC_TERM
+       besides SLICE_DROP. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` hang
+       in picture 6, an undamaged B picture, after damaged B pictures 2 and
+       3, which points to state left over from a closed CABAC slice, and
+       ``dmg-cabac-flip`` reports one concealed macroblock more than the
+       model in picture 2. Not yet analysed.
    * - ``sg-direct-poc1``
      - In every picture of this POC type 1 stream the block issues a
        one-beat read on byte stream ID 0x04 outside the picture's stream.

@@ -87,6 +87,10 @@ done
 for seed in 15 16 34 37; do
   cases+=("damage_cabac_$seed|err|testsrc2=size=128x96|9|$D_CABAC|damage:$seed:all|")
 done
+# One kind at a time: flips and truncation in the last slices of B, P and I
+# pictures
+cases+=("damage_cabac_flip|err|testsrc2=size=128x96|9|$D_CABAC|damage:1:flip|")
+cases+=("damage_cabac_trunc|err|testsrc2=size=128x96|9|$D_CABAC|damage:1:trunc|")
 
 # ----------------------------------------------------------------------------
 # Helpers

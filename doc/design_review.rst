@@ -142,8 +142,8 @@ The first review's findings are listed below.
        field against the unit model, and the x264 traces
        ``mbaff_b_spatial``, ``mbaff_b_temporal`` and
        ``mbaff_b_temporal_cavlc``; MBAFF B streams of ``model-check``;
-       top-level ``mbaff``
-     - unit tests run and pass; ``mbaff`` waits for MBAFF in ``ids_ipr`` and
+       top-level ``mbaff-colocated-rows`` and ``mbaff-colocated-spatial``
+     - unit tests run and pass; the top-level tests wait for MBAFF in
        ``ids_dbf``
    * - 13
      - Two field references of one frame compare equal by slot, giving bS 0

@@ -6,8 +6,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <fstream>
 #include <memory>
 #include <random>
+#include <sstream>
+#include <string>
 #include <vector>
 
 #include "Vtb_ipr.h"
@@ -26,6 +29,7 @@ struct Mb {
     int     modes[16] = {};
     int     i16 = 0, cmode = 0;
     bool    a = false, b = false, c = false, d = false;
+    bool    field = false, bottom = false, a_bot = false, a_field = false, b_field = false;
     int16_t res[24][16] = {};
     bool    coded[24] = {};
     uint8_t pred[24][16] = {};
@@ -33,7 +37,8 @@ struct Mb {
 };
 
 struct Frame {
-    int w = 0, h = 0;
+    int  w = 0, h = 0;
+    bool mbaff = false;
     std::vector<uint8_t> plane[3];
     void init(int wm, int hm) {
         w = wm;
@@ -50,6 +55,7 @@ std::mt19937 rng;
 // Mode coverage: [0] 4x4, [1] 8x8, [2] 16x16, [3] chroma
 long g_mode_hits[4][9] = {};
 long g_subst_hits      = 0;
+long g_mixed_hits      = 0;
 int rnd(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng); }
 int rnd_range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 int clip1(int v) { return v < 0 ? 0 : v > 255 ? 255 : v; }
@@ -62,11 +68,30 @@ int blk_of(int x, int y) { return (y / 8) * 8 + (x / 8) * 4 + ((y / 4) & 1) * 2 
 // ============================================================================
 // Neighbour availability (ITU-T H.264, clauses 6.4.11 and 6.4.12)
 // ============================================================================
+// Picture row of row y of a macroblock, y = -1 included. In an MBAFF frame the
+// neighbours of table 6-4 are the samples beside and above in the frame,
+// within the macroblock's own field for a field macroblock.
+int pic_row(const Frame &f, const Mb &mb, int c, int y) {
+    int n = c ? 8 : 16;
+    if (!f.mbaff) return mb.y * n + y;
+    int base = (mb.y >> 1) * 2 * n;
+    return mb.field ? base + mb.bottom + 2 * y : base + mb.bottom * n + y;
+}
+
+// Left sample of row y: the left pair's top or bottom macroblock holds it
+bool left_avail(const Frame &f, const Mb &mb, int c, int y) {
+    int n = c ? 8 : 16;
+    if (!f.mbaff) return mb.a;
+    int  r   = pic_row(f, mb, c, y) - (mb.y >> 1) * 2 * n;
+    bool bot = mb.a_field ? (r & 1) != 0 : r >= n;
+    return bot ? mb.a_bot : mb.a;
+}
+
 // A sample inside the current macroblock is available once the block holding
 // it has been decoded.
-bool luma_avail(const Mb &mb, int xn, int yn, int cur_blk, bool size8) {
+bool luma_avail(const Frame &f, const Mb &mb, int xn, int yn, int cur_blk, bool size8) {
     if (xn < 0 && yn < 0) return mb.d;
-    if (xn < 0) return yn < 16 && mb.a;
+    if (xn < 0) return yn < 16 && left_avail(f, mb, 0, yn);
     if (yn < 0) return xn < 16 ? mb.b : mb.c;
     if (xn > 15 || yn > 15) return false;
     int n = blk_of(xn, yn);
@@ -215,7 +240,8 @@ bool nxn_legal(const Nbr &p, int mode) {
 // Intra 16x16 and chroma prediction (clauses 8.3.3 and 8.3.4)
 // ============================================================================
 struct MbNbr {
-    int top[16] = {}, left[16] = {}, corner = 0;
+    int  top[16] = {}, left[16] = {}, corner = 0;
+    bool top_ok = false, left_ok[2] = {false, false};
 };
 
 int plane_pred(const MbNbr &p, int n, int x, int y) {
@@ -243,9 +269,10 @@ int pred_16x16(const MbNbr &p, const Mb &mb, int x, int y) {
             st += p.top[k];
             sl += p.left[k];
         }
-        if (mb.a && mb.b) return (st + sl + 16) >> 5;
-        if (mb.a) return (sl + 8) >> 4;
-        if (mb.b) return (st + 8) >> 4;
+        bool a = p.left_ok[0] && p.left_ok[1];
+        if (a && p.top_ok) return (st + sl + 16) >> 5;
+        if (a) return (sl + 8) >> 4;
+        if (p.top_ok) return (st + 8) >> 4;
         return 128;
     }
     default: return plane_pred(p, 16, x, y);
@@ -260,16 +287,17 @@ int pred_chroma(const MbNbr &p, const Mb &mb, int x, int y) {
             st += p.top[xo + k];
             sl += p.left[yo + k];
         }
+        bool a = p.left_ok[yo / 4], b = p.top_ok;
         if ((xo == 0 && yo == 0) || (xo > 0 && yo > 0)) {
-            if (mb.a && mb.b) return (st + sl + 4) >> 3;
-            if (mb.a) return (sl + 2) >> 2;
-            if (mb.b) return (st + 2) >> 2;
+            if (a && b) return (st + sl + 4) >> 3;
+            if (a) return (sl + 2) >> 2;
+            if (b) return (st + 2) >> 2;
         } else if (xo > 0) {
-            if (mb.b) return (st + 2) >> 2;
-            if (mb.a) return (sl + 2) >> 2;
+            if (b) return (st + 2) >> 2;
+            if (a) return (sl + 2) >> 2;
         } else {
-            if (mb.a) return (sl + 2) >> 2;
-            if (mb.b) return (st + 2) >> 2;
+            if (a) return (sl + 2) >> 2;
+            if (b) return (st + 2) >> 2;
         }
         return 128;
     }
@@ -303,11 +331,12 @@ void random_residual(Mb &mb, int blk) {
 void gather_nxn(Frame &f, const Mb &mb, int blk, bool size8, Nbr &p) {
     int n  = size8 ? 8 : 4;
     int x0 = blk_x(blk), y0 = blk_y(blk);
-    auto s = [&](int xn, int yn) { return f.at(0, mb.x * 16 + xn, mb.y * 16 + yn); };
-    p.top_ok    = luma_avail(mb, x0, y0 - 1, blk, size8);
-    p.right_ok  = luma_avail(mb, x0 + n, y0 - 1, blk, size8);
-    p.left_ok   = luma_avail(mb, x0 - 1, y0, blk, size8);
-    p.corner_ok = luma_avail(mb, x0 - 1, y0 - 1, blk, size8);
+    auto s = [&](int xn, int yn) { return f.at(0, mb.x * 16 + xn, pic_row(f, mb, 0, yn)); };
+    p.top_ok    = luma_avail(f, mb, x0, y0 - 1, blk, size8);
+    p.right_ok  = luma_avail(f, mb, x0 + n, y0 - 1, blk, size8);
+    p.left_ok   = true;
+    for (int k = 0; k < n; ++k) p.left_ok = p.left_ok && luma_avail(f, mb, x0 - 1, y0 + k, blk, size8);
+    p.corner_ok = luma_avail(f, mb, x0 - 1, y0 - 1, blk, size8);
     for (int k = 0; k < n; ++k) {
         if (p.top_ok) p.top[k] = s(x0 + k, y0 - 1);
         if (p.right_ok) p.top[n + k] = s(x0 + n + k, y0 - 1);
@@ -323,26 +352,34 @@ void store_block(Frame &f, Mb &mb, int blk, const int pred[4][4]) {
     int c  = blk < 16 ? 0 : (blk < 20 ? 1 : 2);
     int x0 = c == 0 ? blk_x(blk) : (blk & 1) * 4;
     int y0 = c == 0 ? blk_y(blk) : ((blk >> 1) & 1) * 4;
-    int mx = mb.x * (c ? 8 : 16), my = mb.y * (c ? 8 : 16);
+    int mx = mb.x * (c ? 8 : 16);
     for (int j = 0; j < 4; ++j) {
         for (int i = 0; i < 4; ++i) {
             int r   = mb.resid ? mb.res[blk][j * 4 + i] : 0;
             int v   = mb.cls == I_PCM ? r : clip1(pred[j][i] + r);
             mb.expect[blk][j * 4 + i] = uint8_t(v);
-            f.at(c, mx + x0 + i, my + y0 + j) = uint8_t(v);
+            f.at(c, mx + x0 + i, pic_row(f, mb, c, y0 + j)) = uint8_t(v);
         }
     }
 }
 
-void make_mb(Frame &f, Mb &mb, int x, int y, int addr) {
-    mb      = Mb();
-    mb.addr = addr;
-    mb.x    = x;
-    mb.y    = y;
-    mb.a    = x > 0 && rnd(6) != 0;
-    mb.b    = y > 0 && rnd(6) != 0;
-    mb.c    = y > 0 && x < f.w - 1 && rnd(6) != 0;
-    mb.d    = x > 0 && y > 0 && rnd(6) != 0;
+// In an MBAFF frame y is the macroblock row, 2 x pair row + bottom, and the
+// left pair's field mode is given.
+void make_mb(Frame &f, Mb &mb, int x, int y, int addr, bool field = false, bool left_field = false) {
+    bool top_row   = f.mbaff ? y < 2 : y == 0;
+    bool frame_bot = f.mbaff && !field && (y & 1);
+    mb             = Mb();
+    mb.addr        = addr;
+    mb.x           = x;
+    mb.y           = y;
+    mb.field       = f.mbaff && field;
+    mb.bottom      = f.mbaff && (y & 1);
+    mb.a_field     = f.mbaff && x > 0 && left_field;
+    mb.a           = x > 0 && rnd(6) != 0;
+    mb.a_bot       = f.mbaff ? x > 0 && rnd(6) != 0 : mb.a;
+    mb.b           = (frame_bot || !top_row) && rnd(6) != 0;
+    mb.c           = !frame_bot && !top_row && x < f.w - 1 && rnd(6) != 0;
+    mb.d           = x > 0 && (frame_bot || !top_row) && rnd(6) != 0;
 
     int pick = rnd(20);
     if (pick < 6) {
@@ -376,33 +413,47 @@ void make_mb(Frame &f, Mb &mb, int x, int y, int addr) {
             for (int k = 0; k < 16; ++k) mb.pred[blk][k] = uint8_t(rnd(256));
     }
 
-    // Macroblock-level neighbours
+    // Macroblock-level neighbours; each half of the left column is an edge
     MbNbr luma, chroma[2];
+    luma.top_ok     = mb.b;
+    luma.left_ok[0] = luma.left_ok[1] = true;
     for (int k = 0; k < 16; ++k) {
-        if (mb.b) luma.top[k] = f.at(0, x * 16 + k, y * 16 - 1);
-        if (mb.a) luma.left[k] = f.at(0, x * 16 - 1, y * 16 + k);
+        luma.left_ok[0] = luma.left_ok[0] && left_avail(f, mb, 0, k);
+        if (mb.b) luma.top[k] = f.at(0, x * 16 + k, pic_row(f, mb, 0, -1));
     }
-    if (mb.d) luma.corner = f.at(0, x * 16 - 1, y * 16 - 1);
+    luma.left_ok[1] = luma.left_ok[0];
+    for (int k = 0; k < 16; ++k)
+        if (luma.left_ok[0]) luma.left[k] = f.at(0, x * 16 - 1, pic_row(f, mb, 0, k));
+    if (mb.d) luma.corner = f.at(0, x * 16 - 1, pic_row(f, mb, 0, -1));
     for (int c = 0; c < 2; ++c) {
-        for (int k = 0; k < 8; ++k) {
-            if (mb.b) chroma[c].top[k] = f.at(1 + c, x * 8 + k, y * 8 - 1);
-            if (mb.a) chroma[c].left[k] = f.at(1 + c, x * 8 - 1, y * 8 + k);
+        chroma[c].top_ok = mb.b;
+        for (int h = 0; h < 2; ++h) {
+            chroma[c].left_ok[h] = true;
+            for (int k = 4 * h; k < 4 * h + 4; ++k)
+                chroma[c].left_ok[h] = chroma[c].left_ok[h] && left_avail(f, mb, 1, k);
         }
-        if (mb.d) chroma[c].corner = f.at(1 + c, x * 8 - 1, y * 8 - 1);
+        for (int k = 0; k < 8; ++k) {
+            if (mb.b) chroma[c].top[k] = f.at(1 + c, x * 8 + k, pic_row(f, mb, 1, -1));
+            if (chroma[c].left_ok[k / 4]) chroma[c].left[k] = f.at(1 + c, x * 8 - 1, pic_row(f, mb, 1, k));
+        }
+        if (mb.d) chroma[c].corner = f.at(1 + c, x * 8 - 1, pic_row(f, mb, 1, -1));
     }
+    bool left_all   = luma.left_ok[0];
+    bool left_c_all = chroma[0].left_ok[0] && chroma[0].left_ok[1];
+    g_mixed_hits += mb.intra && left_c_all != (chroma[0].left_ok[0] || chroma[0].left_ok[1]);
 
     if (mb.cls == I_16X16) {
         std::vector<int> ok = {2};
         if (mb.b) ok.push_back(0);
-        if (mb.a) ok.push_back(1);
-        if (mb.a && mb.b && mb.d) ok.push_back(3);
+        if (left_all) ok.push_back(1);
+        if (left_all && mb.b && mb.d) ok.push_back(3);
         mb.i16 = ok[rnd(int(ok.size()))];
     }
     if (mb.intra && mb.cls != I_PCM) {
         std::vector<int> ok = {0};
-        if (mb.a) ok.push_back(1);
+        if (left_c_all) ok.push_back(1);
         if (mb.b) ok.push_back(2);
-        if (mb.a && mb.b && mb.d) ok.push_back(3);
+        if (left_c_all && mb.b && mb.d) ok.push_back(3);
         mb.cmode = ok[rnd(int(ok.size()))];
         ++g_mode_hits[3][mb.cmode];
         if (mb.cls == I_16X16) ++g_mode_hits[2][mb.i16];
@@ -532,6 +583,8 @@ class Bench {
             top->info_mb_addr     = mb->addr;
             top->info_mb_x        = mb->x;
             top->info_mb_y        = mb->y;
+            top->info_field       = mb->field;
+            top->info_bottom      = mb->bottom;
             top->info_mb_class    = mb->cls;
             top->info_intra       = mb->intra;
             top->info_transform_8x8 = mb->t8;
@@ -542,7 +595,8 @@ class Bench {
             top->info_chroma_mode = mb->cmode;
             top->info_resid       = mb->resid;
             top->info_last        = mb->last;
-            top->info_avail       = (mb->a ? 1 : 0) | (mb->b ? 2 : 0) | (mb->c ? 4 : 0) | (mb->d ? 8 : 0);
+            top->info_avail       = (mb->a ? 1 : 0) | (mb->b ? 2 : 0) | (mb->c ? 4 : 0) | (mb->d ? 8 : 0) |
+                              (mb->a_bot ? 16 : 0) | (mb->a_field ? 32 : 0) | (mb->b_field ? 64 : 0);
         }
         if (!top->resid_valid && !s.resid.empty() && rnd(100) >= stall_pct) {
             const ResidItem &r = s.resid.front();
@@ -586,9 +640,10 @@ class Bench {
                 std::printf("\n  exp ");
                 for (int k = 0; k < 16; ++k) std::printf("%3d ", int(e.pix[k]));
                 const Mb *m = e.mb;
-                std::printf("\n  mb (%d,%d) class %d t8 %d resid %d avail a%d b%d c%d d%d i16 %d chroma %d mode %d\n",
-                            m->x, m->y, m->cls, m->t8, m->resid, m->a, m->b, m->c, m->d, m->i16, m->cmode,
-                            m->modes[m->t8 ? e.blk & 12 : e.blk & 15]);
+                std::printf("\n  mb (%d,%d) class %d t8 %d resid %d avail a%d/%d b%d c%d d%d i16 %d chroma %d mode %d"
+                            " field %d bottom %d left field %d\n",
+                            m->x, m->y, m->cls, m->t8, m->resid, m->a, m->a_bot, m->b, m->c, m->d, m->i16, m->cmode,
+                            m->modes[m->t8 ? e.blk & 12 : e.blk & 15], m->field, m->bottom, m->a_field);
             }
             ++errors;
         }
@@ -634,7 +689,249 @@ class Bench {
     }
 };
 
+// ============================================================================
+// Reference model traces
+// ============================================================================
+// Macroblock records, residuals, inter predictions and the samples before
+// deblocking of every picture come from the reference model's trace. The
+// intra availability is derived here as ids_mbp derives it, from slices,
+// pair field modes and, under constrained intra prediction, intra flags.
+struct TraceMb {
+    bool seen = false, conceal = false, intra = false, field = false, t8 = false;
+    int  slice = -1, cls = INTER, i16 = 0, cmode = 0;
+    int  modes[16] = {};
+    int  pred[24][16] = {}, res[24][16] = {}, rec[24][16] = {};
+};
+
+struct TracePicture {
+    std::vector<TraceMb> mbs;
+};
+
+int trace_class(const std::string &kind) {
+    if (kind == "I_NxN") return I_NXN;
+    if (kind == "I_16x16") return I_16X16;
+    if (kind == "I_PCM") return I_PCM;
+    if (kind == "P_Skip") return P_SKIP;
+    if (kind == "B_Skip") return B_SKIP;
+    return INTER;
+}
+
+int trace_blk(int plane, int b) { return plane == 0 ? b : 16 + (plane - 1) * 4 + b; }
+
+std::string field_of(const std::string &line, const char *key) {
+    std::string k = std::string(" ") + key + "=";
+    size_t      p = line.find(k);
+    if (p == std::string::npos) return "";
+    p += k.size();
+    return line.substr(p, line.find(' ', p) - p);
+}
+
+bool read_trace(const char *path, int num_mbs, bool &mbaff, std::vector<TracePicture> &pics) {
+    std::ifstream in(path);
+    if (!in) return false;
+    std::string line;
+    TracePicture pic;
+    pic.mbs.resize(size_t(num_mbs));
+    auto at = [&](int addr) -> TraceMb * { return addr >= 0 && addr < num_mbs ? &pic.mbs[size_t(addr)] : nullptr; };
+    while (std::getline(in, line)) {
+        std::istringstream ls(line);
+        std::string        tag;
+        int                addr = -1;
+        ls >> tag;
+        if (tag == "MBAFF") {
+            mbaff = true;
+        } else if (tag == "MB") {
+            ls >> addr;
+            TraceMb *m = at(addr);
+            if (!m) return false;
+            m->seen  = true;
+            m->slice = std::stoi(field_of(line, "slice"));
+            m->cls   = trace_class(field_of(line, "type"));
+            m->intra = m->cls <= I_PCM;
+            m->t8    = field_of(line, "t8x8") == "1";
+            m->i16   = std::stoi(field_of(line, "i16_mode"));
+            m->cmode = std::stoi(field_of(line, "chroma_mode"));
+        } else if (tag == "MBS") {
+            ls >> addr;
+            TraceMb    *m     = at(addr);
+            std::string modes = field_of(line, "ipred");
+            if (!m) return false;
+            for (int k = 0; k < 16 && !modes.empty(); ++k) {
+                size_t used = 0;
+                m->modes[k] = std::stoi(modes, &used);
+                modes       = used < modes.size() ? modes.substr(used + 1) : "";
+            }
+        } else if (tag == "PAIR") {
+            ls >> addr;
+            TraceMb *m = at(addr);
+            if (!m) return false;
+            m->field = field_of(line, "field") == "1";
+        } else if (tag == "CONCEAL") {
+            ls >> addr;
+            TraceMb *m = at(addr);
+            if (!m) return false;
+            m->seen    = true;
+            m->conceal = true;
+        } else if (tag == "PRED" || tag == "RES" || tag == "REC") {
+            int plane = 0, b = 0;
+            ls >> addr >> plane >> b;
+            TraceMb *m = at(addr);
+            if (!m || plane < 0 || plane > 2 || b < 0 || b > 15) return false;
+            int *dst = (tag == "PRED") ? m->pred[trace_blk(plane, b)]
+                       : (tag == "RES") ? m->res[trace_blk(plane, b)]
+                                        : m->rec[trace_blk(plane, b)];
+            for (int k = 0; k < 16; ++k)
+                if (!(ls >> dst[k])) return false;
+        } else if (tag == "PIC") {
+            pics.push_back(pic);
+            pic = TracePicture();
+            pic.mbs.resize(size_t(num_mbs));
+        }
+    }
+    return !pics.empty();
+}
+
+// Macroblock records of one traced picture in decoding order
+void trace_mbs(const TracePicture &tp, int w, bool mbaff, bool constrained, std::vector<Mb> &out) {
+    int  n = int(tp.mbs.size());
+    auto usable = [&](int addr, int cur) {
+        return addr >= 0 && tp.mbs[size_t(addr)].slice == tp.mbs[size_t(cur)].slice;
+    };
+    auto intra_ok = [&](int addr) { return addr >= 0 && (!constrained || tp.mbs[size_t(addr)].intra); };
+    out.assign(size_t(n), Mb());
+    for (int addr = 0; addr < n; ++addr) {
+        const TraceMb &t  = tp.mbs[size_t(addr)];
+        Mb            &mb = out[size_t(addr)];
+        mb.addr           = addr;
+        if (!mbaff) {
+            int x = addr % w, y = addr / w;
+            mb.x  = x;
+            mb.y  = y;
+            int a = x > 0 ? addr - 1 : -1, b = y > 0 ? addr - w : -1;
+            int c = (y > 0 && x < w - 1) ? addr - w + 1 : -1, d = (x > 0 && y > 0) ? addr - w - 1 : -1;
+            mb.a = mb.a_bot = usable(a, addr) && intra_ok(a);
+            mb.b            = usable(b, addr) && intra_ok(b);
+            mb.c            = usable(c, addr) && intra_ok(c);
+            mb.d            = usable(d, addr) && intra_ok(d);
+        } else {
+            int  pair = addr / 2, px = pair % w, py = pair / w;
+            bool top = (addr & 1) == 0, fld = tp.mbs[size_t(addr)].field;
+            auto pair_at = [&](int dx, int dy) {
+                int x = px + dx, y = py + dy;
+                if (x < 0 || x >= w || y < 0) return -1;
+                int p = 2 * (y * w + x);
+                return usable(p, addr) ? p : -1;
+            };
+            int  pa = pair_at(-1, 0), pb = pair_at(0, -1), pc = pair_at(1, -1), pd = pair_at(-1, -1);
+            // Table 6-4: the macroblock of the pair above that holds row -1
+            auto above = [&](int p) {
+                if (p < 0) return -1;
+                if (fld && top && tp.mbs[size_t(p)].field) return p;
+                return p + 1;
+            };
+            mb.x       = px;
+            mb.y       = 2 * py + (addr & 1);
+            mb.field   = fld;
+            mb.bottom  = !top;
+            mb.a       = pa >= 0 && intra_ok(pa);
+            mb.a_bot   = pa >= 0 && intra_ok(pa + 1);
+            mb.a_field = pa >= 0 && tp.mbs[size_t(pa)].field;
+            mb.b_field = pb >= 0 && tp.mbs[size_t(pb)].field;
+            if (!fld && !top) {
+                int d = pa < 0 ? -1 : (tp.mbs[size_t(pa)].field ? pa + 1 : pa);
+                mb.b  = intra_ok(addr - 1);
+                mb.c  = false;
+                mb.d  = intra_ok(d);
+            } else {
+                mb.b = intra_ok(above(pb));
+                mb.c = intra_ok(above(pc));
+                mb.d = intra_ok(above(pd));
+            }
+        }
+        mb.cls   = t.conceal ? CONCEAL : t.cls;
+        mb.intra = !t.conceal && t.intra;
+        mb.t8    = t.t8;
+        mb.i16   = t.i16;
+        mb.cmode = t.cmode;
+        mb.last  = addr == n - 1;
+        for (int k = 0; k < 16; ++k) mb.modes[k] = t.modes[k] & 15;
+        for (int blk = 0; blk < 24; ++blk) {
+            for (int k = 0; k < 16; ++k) {
+                int res = t.conceal ? 0 : t.res[blk][k];
+                if (mb.cls == I_PCM) res = t.pred[blk][k];
+                mb.res[blk][k]    = int16_t(res);
+                mb.pred[blk][k]   = uint8_t(t.conceal ? t.rec[blk][k] : t.pred[blk][k]);
+                mb.expect[blk][k] = uint8_t(t.rec[blk][k]);
+                mb.coded[blk]     = mb.coded[blk] || res != 0 || mb.cls == I_PCM;
+            }
+            mb.resid = mb.resid || mb.coded[blk];
+        }
+    }
+}
+
 }  // namespace
+
+// ============================================================================
+// Trace sequence
+// ============================================================================
+int run_trace(VerilatedContext *ctx, const char *path, int w, int h, bool constrained) {
+    bool                      mbaff = false;
+    std::vector<TracePicture> traced;
+    if (w <= 0 || h <= 0 || !read_trace(path, w * h, mbaff, traced)) {
+        std::printf("ERROR: cannot read trace %s for %dx%d MBs\nFAIL\n", path, w, h);
+        return 1;
+    }
+    std::vector<std::vector<Mb>> pics(traced.size());
+    long                         field_mbs = 0, intra_mbs = 0, mixed_left = 0;
+    for (size_t p = 0; p < traced.size(); ++p) {
+        for (auto &t : traced[p].mbs) {
+            if (!t.seen) {
+                std::printf("ERROR: picture %zu has macroblocks missing from the trace\nFAIL\n", p);
+                return 1;
+            }
+        }
+        trace_mbs(traced[p], w, mbaff, constrained, pics[p]);
+        for (auto &mb : pics[p]) {
+            field_mbs += mb.field;
+            intra_mbs += mb.intra;
+            mixed_left += mb.intra && mb.a != mb.a_bot;
+        }
+    }
+
+    Bench bench(ctx);
+    Stim  stim;
+    long  total_mbs = 0;
+    bench.top->mbaff = mbaff;
+    bench.reset(stim, 4);
+    for (size_t p = 0; p < pics.size(); ++p) {
+        bench.stall_pct = (p % 2) ? 0 : 30;
+        for (auto &mb : pics[p]) stim.add(mb);
+        total_mbs += long(pics[p].size());
+        uint64_t limit = bench.cycles + 400 * pics[p].size() + 1000;
+        while (!stim.expect.empty() && bench.cycles < limit && !ctx->gotFinish()) bench.step(stim, true);
+        if (!stim.expect.empty()) {
+            std::printf("ERROR: picture %zu timed out with %zu blocks outstanding\n", p, stim.expect.size());
+            ++bench.errors;
+            break;
+        }
+    }
+    for (int k = 0; k < 20; ++k) bench.step(stim, true);
+    bench.top->final();
+    if (bench.blocks != total_mbs * 24) {
+        std::printf("ERROR: %ld blocks checked, %ld expected\n", bench.blocks, total_mbs * 24);
+        ++bench.errors;
+    }
+    std::printf("reference trace: %s, %zu pictures, %ld macroblocks (%ld intra, %ld field, %ld intra beside a mixed "
+                "pair), %ld blocks, %d errors\n",
+                mbaff ? "MBAFF" : "frame", pics.size(), total_mbs, intra_mbs, field_mbs, mixed_left, bench.blocks,
+                bench.errors);
+    if (bench.errors || ctx->gotError()) {
+        std::printf("FAIL\n");
+        return 1;
+    }
+    std::printf("PASS\n");
+    return 0;
+}
 
 // ============================================================================
 // Test sequence
@@ -644,10 +941,17 @@ int main(int argc, char **argv) {
     ctx->commandArgs(argc, argv);
     ctx->assertOn(true);
 
-    int small = 0;
-    for (int k = 1; k < argc; ++k)
+    int         small = 0, width = 0, height = 0, constrained = 0;
+    const char *trace = nullptr;
+    for (int k = 1; k < argc; ++k) {
         if (!std::strcmp(argv[k], "+small")) small = 1;
+        if (!std::strncmp(argv[k], "+trace=", 7)) trace = argv[k] + 7;
+        if (!std::strncmp(argv[k], "+width=", 7)) width = std::atoi(argv[k] + 7);
+        if (!std::strncmp(argv[k], "+height=", 8)) height = std::atoi(argv[k] + 8);
+        if (!std::strncmp(argv[k], "+constrained=", 13)) constrained = std::atoi(argv[k] + 13);
+    }
     rng.seed(small ? 0x1b5 : 0x2a7);
+    if (trace) return run_trace(ctx.get(), trace, width, height, constrained != 0);
     int max_w = small ? 16 : 256;
 
     // Pictures of assorted sizes, the widest filling the line store
@@ -663,6 +967,27 @@ int main(int argc, char **argv) {
         pics.push_back(std::move(pic));
     }
 
+    // MBAFF frames with random frame and field pairs; the sizes are in pairs
+    int pair_sizes[][2] = {{1, 1}, {3, 2}, {max_w, 1}, {5, 3}, {small ? 9 : 24, 2}, {2, 4}};
+    for (auto &sz : pair_sizes) {
+        auto pic = std::make_unique<Picture>();
+        pic->frame.init(sz[0], 2 * sz[1]);
+        pic->frame.mbaff = true;
+        pic->mbs.resize(size_t(sz[0]) * sz[1] * 2);
+        std::vector<bool> field(size_t(sz[0]) * sz[1]);
+        for (int py = 0; py < sz[1]; ++py) {
+            for (int px = 0; px < sz[0]; ++px) {
+                int pair     = py * sz[0] + px;
+                field[pair]  = rnd(2) != 0;
+                bool left_fd = px > 0 && field[pair - 1];
+                for (int b = 0; b < 2; ++b)
+                    make_mb(pic->frame, pic->mbs[2 * pair + b], px, 2 * py + b, 2 * pair + b, field[pair], left_fd);
+            }
+        }
+        pic->mbs.back().last = true;
+        pics.push_back(std::move(pic));
+    }
+
     // Every prediction mode must have been drawn
     static const char *kind_name[4] = {"4x4", "8x8", "16x16", "chroma"};
     int                missing      = 0;
@@ -674,8 +999,9 @@ int main(int argc, char **argv) {
         }
         std::printf("\n");
     }
-    std::printf("top-right substitutions: %ld\n", g_subst_hits);
-    if (missing) std::printf("ERROR: %d prediction modes never drawn\n", missing);
+    std::printf("top-right substitutions: %ld, intra beside a mixed MBAFF pair: %ld\n", g_subst_hits, g_mixed_hits);
+    if (g_mixed_hits == 0) ++missing;
+    if (missing) std::printf("ERROR: %d prediction modes or neighbour cases never drawn\n", missing);
 
     Bench bench(ctx.get());
     bench.errors = missing;
@@ -693,6 +1019,11 @@ int main(int argc, char **argv) {
 
     // Every picture back to back, with and without stalls
     for (size_t p = 0; p < pics.size(); ++p) {
+        // The picture context changes only between pictures
+        if (bench.top->mbaff != pics[p]->frame.mbaff) {
+            for (int k = 0; k < 20; ++k) bench.step(stim, true);
+            bench.top->mbaff = pics[p]->frame.mbaff;
+        }
         bench.stall_pct = (p % 3 == 2) ? 0 : 30;
         for (auto &mb : pics[p]->mbs) stim.add(mb);
         total_mbs += int(pics[p]->mbs.size());
@@ -704,8 +1035,9 @@ int main(int argc, char **argv) {
             ++bench.errors;
             break;
         }
-        std::printf("picture %zu: %dx%d MBs, stalls %d%%, %.1f cycles per MB\n", p, pics[p]->frame.w,
-                    pics[p]->frame.h, bench.stall_pct, double(bench.cycles - start) / double(pics[p]->mbs.size()));
+        std::printf("picture %zu: %dx%d MBs%s, stalls %d%%, %.1f cycles per MB\n", p, pics[p]->frame.w,
+                    pics[p]->frame.h, pics[p]->frame.mbaff ? " MBAFF" : "", bench.stall_pct,
+                    double(bench.cycles - start) / double(pics[p]->mbs.size()));
     }
     for (int k = 0; k < 20; ++k) bench.step(stim, true);
 

@@ -7,7 +7,7 @@ MUTANT_UNITS    ?= cmd bsr cavlc cabac mbp itq ref mci ipr dbf axi
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_RESULTS  := $(BUILD)/mutants/results.tsv
 MUTANT_PARALLEL ?= $(JOBS)
-MUTANT_TIMEOUT  ?= 600
+MUTANT_TIMEOUT  ?= 1800
 
 .PHONY: mutants mutant-proofs
 

@@ -153,8 +153,8 @@ The first review's findings are listed below.
      - ``test-dbf`` trace case ``mbaff_cavlc_p``, whose field macroblocks
        hold inner edges that only the parity decides, top-level ``mbaff``
        and ``mbaff-small``
-     - run, passes in ``test-dbf`` and ``mbaff-small``; ``mbaff`` waits for
-       direct prediction in MBAFF B slices in ``ids_mbp``
+     - run, passes in ``test-dbf``, ``mbaff``, ``mbaff-small`` and
+       ``mbaff-dbf-parity``
    * - 14
      - Eight read slots run at about 89% occupancy on the small build.
      - high
@@ -225,5 +225,4 @@ The second review's cases are listed below.
      - The neighbour context keeps both comparisons and resolves the
        condition for the current macroblock.
      - ``test-mbp`` MBAFF neighbour context against its model
-     - unit test runs; top-level ``mbaff-small`` (I and P) passes, ``mbaff``
-       waits for direct prediction in MBAFF B slices
+     - run; the top-level MBAFF tests pass

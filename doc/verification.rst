@@ -686,8 +686,7 @@ below. The table also says what the earlier tests left out, which the tests
 of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
 add. MBAFF edges between frame and field pairs, slice boundaries under
 disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-mixed``,
-``sg-mbaff-deblock2`` and the ``mbaff-*`` tests, which fail until MBAFF
-deblocking is built (section 8).
+``sg-mbaff-deblock2`` and the ``mbaff-*`` tests.
 
 .. list-table::
    :header-rows: 1
@@ -803,11 +802,6 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF B direct in ``ids_mbp``
-     - ``ids_mbp`` handles MBAFF P and I slices but flags direct macroblocks
-       of MBAFF B slices as unsupported, so ``mbaff`` fails on the status
-       records of its two B pictures. Its I and P pictures and every picture
-       of ``mbaff-small`` (I and P only) decode and deblock bit-exactly.
    * - ``slices``
      - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
        of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per

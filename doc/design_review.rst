@@ -150,8 +150,11 @@ The first review's findings are listed below.
        where the standard gives 1.
      - high
      - The reference identity for deblocking is slot and parity.
-     - ``test-dbf`` (slot and parity compared), top-level ``mbaff``
-     - unit test runs; MBAFF deblocking is not built
+     - ``test-dbf`` trace case ``mbaff_cavlc_p``, whose field macroblocks
+       hold inner edges that only the parity decides, top-level ``mbaff``
+       and ``mbaff-small``
+     - run, passes in ``test-dbf``, ``mbaff``, ``mbaff-small`` and
+       ``mbaff-dbf-parity``
    * - 14
      - Eight read slots run at about 89% occupancy on the small build.
      - high
@@ -222,5 +225,4 @@ The second review's cases are listed below.
      - The neighbour context keeps both comparisons and resolves the
        condition for the current macroblock.
      - ``test-mbp`` MBAFF neighbour context against its model
-     - unit test runs; MBAFF top-level decoding waits for ``ids_ipr`` and
-       ``ids_dbf``
+     - run; the top-level MBAFF tests pass

@@ -686,8 +686,7 @@ below. The table also says what the earlier tests left out, which the tests
 of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
 add. MBAFF edges between frame and field pairs, slice boundaries under
 disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-mixed``,
-``sg-mbaff-deblock2`` and the ``mbaff-*`` tests, which fail until MBAFF
-deblocking is built (section 8).
+``sg-mbaff-deblock2`` and the ``mbaff-*`` tests.
 
 .. list-table::
    :header-rows: 1
@@ -803,16 +802,12 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF in ``ids_dbf``
-     - Not built. Mixed frame and field edge filtering is missing, so
-       ``mbaff`` and ``mbaff-small`` stop on the ``ids_dbf`` raster-order
-       assertion. ``ids_mbp`` handles MBAFF I, P and B slices, direct
-       prediction included, and passes ``test-mbp`` on them. ``ids_ipr``
-       handles MBAFF pairs and matches the reference model's samples before
-       deblocking on MBAFF streams in its unit test (``test-ipr``), but has
-       not run at the top level beyond that assertion.
-       The 12 ``mbaff-*`` tests and the four ``sg-mbaff-*`` tests of the
-       full set stop on the same assertion in their first picture.
+   * - ``slices``
+     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
+       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
+       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
+       the order fault in ``ids_cavlc`` depends on downstream timing. It is
+       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -837,6 +832,9 @@ Each line gives the reason.
        and M15 was shown equivalent by an eqy proof that is not committed.
        The ``ids_mbp`` test now sends such a record, and M18 is killed by
        ``test-mbp`` (``dv/mutants/run.sh M18``).
+       M09 and M21 left the table when ``ids_dbf`` was restructured for MBAFF,
+       because their lines are gone, so ``ids_dbf`` has no mutant until a
+       later draw adds rows.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

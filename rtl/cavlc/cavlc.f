@@ -1,4 +1,7 @@
+rtl/cavlc/ids_cavlc_tables_pkg.sv
 rtl/cavlc/ids_cavlc_pkg.sv
+rtl/cavlc/ids_cavlc_level.sv
+rtl/cavlc/ids_cavlc_place.sv
 rtl/cavlc/ids_cavlc_resid.sv
 rtl/cavlc/ids_cavlc_blkseq.sv
 rtl/cavlc/ids_cavlc_nbreq.sv

@@ -70,11 +70,11 @@ module ids_cavlc
   logic        [CHUNK_W-1:0] rs_chunk;
   logic                      rs_abort;
   logic                      rs_accept;
-  logic                      rs_done;
   logic        [        4:0] rs_tc;
   logic                      rs_fail;
   err_vec_t                  rs_fail_err;
   logic                      rs_range;
+  logic                      rs_parsed;
   logic                      rs_idle;
   logic                      rs_wr_valid;
   logic        [CHUNK_W-1:0] rs_wr_chunk;
@@ -109,14 +109,12 @@ module ids_cavlc
       .rs_chunk            (rs_chunk),
       .rs_abort            (rs_abort),
       .rs_accept           (rs_accept),
-      .rs_done             (rs_done),
       .rs_tc               (rs_tc),
       .rs_fail             (rs_fail),
       .rs_fail_err         (rs_fail_err),
       .rs_range            (rs_range),
       .rs_idle             (rs_idle),
-      .rs_wr_fire          (rs_wr_valid && coef.wr_ready),
-      .rs_wr_chunk         (rs_wr_chunk),
+      .rs_parsed           (rs_parsed),
       .pcm_wr_valid        (pcm_wr_valid),
       .pcm_wr_ready        (coef.wr_ready),
       .pcm_wr_chunk        (pcm_wr_chunk),
@@ -152,11 +150,11 @@ module ids_cavlc
       .chunk      (rs_chunk),
       .abort      (rs_abort),
       .accept     (rs_accept),
-      .done       (rs_done),
       .total_coeff(rs_tc),
       .fail       (rs_fail),
       .fail_err   (rs_fail_err),
       .range      (rs_range),
+      .parsed     (rs_parsed),
       .idle       (rs_idle),
       .win        (bits.window),
       .avail      (bits.avail),

@@ -5,6 +5,7 @@
 module ids_cavlc_mb
   import ids_pkg::*;
   import ids_cavlc_pkg::*;
+  import ids_cavlc_tables_pkg::*;
 (
     input logic            clk,
     input logic            rst_n,
@@ -40,14 +41,12 @@ module ids_cavlc_mb
     output logic        [CHUNK_W-1:0] rs_chunk,
     output logic                      rs_abort,
     input  logic                      rs_accept,
-    input  logic                      rs_done,
     input  logic        [        4:0] rs_tc,
     input  logic                      rs_fail,
     input  err_vec_t                  rs_fail_err,
     input  logic                      rs_range,
+    input  logic                      rs_parsed,
     input  logic                      rs_idle,
-    input  logic                      rs_wr_fire,
-    input  logic        [CHUNK_W-1:0] rs_wr_chunk,
 
     // I_PCM chunks and slot control
     output logic                      pcm_wr_valid,
@@ -100,7 +99,6 @@ module ids_cavlc_mb
     S_T8_INTER,
     S_QP,
     S_RESID,
-    S_RESID_WAIT,
     S_MB_END,
     S_NEXT,
     S_CLOSE,
@@ -132,7 +130,7 @@ module ids_cavlc_mb
   logic                        mvd_y_q;  // second component of the current mvd
   logic        [          7:0] ref_mask_q;  // {list 1, list 0} by partition
   logic        [         31:0] mvd_mask_q;  // list, partition, sub-partition
-  chunk_mask_t                 written_q;
+  chunk_mask_t                 chunks_q;  // chunks of the blocks with coefficients
   logic                        no_sub8x8_q;
 
   blk_phase_e                  blk_phase;
@@ -274,6 +272,7 @@ module ids_cavlc_mb
   logic     nb_free;
   logic     pic_end_q;
   logic     discard_pend_q;
+  logic     commit_pend_q;
   logic     close_wait;
   logic     infer_take;
   logic     skip_top;
@@ -451,7 +450,7 @@ module ids_cavlc_mb
       end
 
       S_PCM: begin
-        if (pcm_step_ok && win_ok) begin
+        if (pcm_step_ok && win_ok && !commit_pend_q) begin
           if (avail < 7'd32) begin
             fail                = 1'b1;
             fail_err[ERR_TRUNC] = 1'b1;
@@ -462,31 +461,26 @@ module ids_cavlc_mb
         end
       end
 
-      // The block's coeff_token is read in the cycle the block starts
+      // The next block is offered as soon as its predecessor's coeff_token
+      // is read. A failure can still come from an earlier block.
       S_RESID: begin
-        if (!blk_coded) begin
-          blk_advance = 1'b1;
-        end else if (nb_ok) begin
-          rs_start = 1'b1;
-          if (rs_fail) begin
-            fail     = 1'b1;
-            fail_err = rs_fail_err;
-          end else if (rs_done) begin
-            blk_advance = 1'b1;
-          end
-        end
-      end
-
-      S_RESID_WAIT: begin
+        rs_start = blk_coded && nb_ok && !commit_pend_q;
         if (rs_fail) begin
           fail     = 1'b1;
           fail_err = rs_fail_err;
-        end else if (rs_done) begin
-          blk_advance = 1'b1;
+        end else begin
+          blk_advance = !blk_coded || rs_accept;
         end
       end
 
-      S_MB_END: push_mb = rs_idle && !pcm_busy && syn_free;
+      S_MB_END: begin
+        if (rs_fail) begin
+          fail     = 1'b1;
+          fail_err = rs_fail_err;
+        end else begin
+          push_mb = rs_parsed && syn_free;
+        end
+      end
 
       S_CLOSE: begin
         if (!close_wait) begin
@@ -611,14 +605,7 @@ module ids_cavlc_mb
 
         S_QP: if (take) state_q <= S_RESID;
 
-        S_RESID: begin
-          if (blk_advance && blk_last) state_q <= S_MB_END;
-          else if (rs_accept && !rs_done) state_q <= S_RESID_WAIT;
-        end
-
-        S_RESID_WAIT: begin
-          if (rs_done) state_q <= blk_last ? S_MB_END : S_RESID;
-        end
+        S_RESID: if (blk_advance && blk_last) state_q <= S_MB_END;
 
         S_PCM_ALIGN: if (win_ok) state_q <= S_PCM;
 
@@ -717,7 +704,7 @@ module ids_cavlc_mb
       sub_q         <= '0;
       step_q        <= '0;
       mvd_y_q       <= 1'b0;
-      written_q     <= '0;
+      chunks_q      <= '0;
       no_sub8x8_q   <= 1'b1;
     end
 
@@ -788,7 +775,7 @@ module ids_cavlc_mb
     if (state_q == S_QP && take) rec_q.qp_delta <= 7'(se);
 
     // Coefficient counts of the residual blocks
-    if ((state_q == S_RESID_WAIT || state_q == S_RESID) && rs_done) begin
+    if (state_q == S_RESID && rs_start && rs_accept && !rs_fail) begin
       case (blk_phase)
         B_LUMA_DC:   rec_q.cbf_dc[0] <= (rs_tc != '0);
         B_LUMA:      rec_q.total_coeff_luma[blk_idx] <= rs_tc;
@@ -796,7 +783,9 @@ module ids_cavlc_mb
         default:     rec_q.total_coeff_chroma[blk_idx[2]][blk_idx[1:0]] <= rs_tc;
       endcase
     end
-    if (rs_wr_fire) written_q[rs_wr_chunk] <= 1'b1;
+    if (state_q == S_RESID && rs_start && rs_accept && !rs_fail && rs_tc != '0) begin
+      chunks_q[rs_chunk] <= 1'b1;
+    end
 
     // I_PCM: every block counts as 16 coefficients
     if (state_q == S_PCM_ALIGN && win_ok) begin
@@ -867,12 +856,34 @@ module ids_cavlc_mb
   // ==========================================================================
   // Slot commit and discard
   // ==========================================================================
-  assign commit      = push_mb && (mbt_q.pcm || written_q != '0);
-  assign commit_pcm  = mbt_q.pcm;
-  assign commit_mask = mbt_q.pcm ? chunk_mask_t'(27'h7f8ffff) : written_q;
+  // The record goes out once its last element is read and is held until its
+  // chunks are written and committed, while the next macroblock is parsed.
+  // The next macroblock's residual waits for the commit.
+  logic        has_resid;
+  chunk_mask_t commit_mask_q;
+  logic        commit_pcm_q;
+
+  assign has_resid   = mbt_q.pcm || (chunks_q != '0);
+  assign commit      = commit_pend_q && rs_idle && !pcm_busy;
+  assign commit_mask = commit_mask_q;
+  assign commit_pcm  = commit_pcm_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit_pend_q <= 1'b0;
+    else if (push_mb && has_resid) commit_pend_q <= 1'b1;
+    else if (commit) commit_pend_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_mb) begin
+      commit_mask_q <= mbt_q.pcm ? chunk_mask_t'(27'h7f8ffff) : chunks_q;
+      commit_pcm_q  <= mbt_q.pcm;
+    end
+  end
+
   // The discard waits until the chunk writes already placed have gone out
-  assign discard     = discard_pend_q && rs_idle && !pcm_busy;
-  assign close_wait  = discard_pend_q || !rs_idle || pcm_busy;
+  assign discard    = discard_pend_q && !commit_pend_q && rs_idle && !pcm_busy;
+  assign close_wait = discard_pend_q || commit_pend_q || !rs_idle || pcm_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) discard_pend_q <= 1'b0;
@@ -897,7 +908,8 @@ module ids_cavlc_mb
       .push_mb     (push_mb),
       .rec         (rec_q),
       .field       (field_q),
-      .resid       (mbt_q.pcm || (written_q != '0)),
+      .resid       (has_resid),
+      .hold        (commit_pend_q),
       .pcm         (mbt_q.pcm),
       .push_skip   (push_skip || push_held),
       .skip_addr   (push_held ? hold_addr_q : curr_q[MB_ADDR_W-1:0]),

@@ -1,10 +1,11 @@
 // ============================================================================
-// ids_cavlc_resid.sv : residual_block_cavlc parser and chunk placement
+// ids_cavlc_resid.sv : residual_block_cavlc parse stage and pipeline
 // ============================================================================
 
 module ids_cavlc_resid
   import ids_pkg::*;
   import ids_cavlc_pkg::*;
+  import ids_cavlc_tables_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -16,11 +17,11 @@ module ids_cavlc_resid
     input  logic                      ac,
     input  logic        [CHUNK_W-1:0] chunk,
     input  logic                      abort,
-    output logic                      accept,
-    output logic                      done,
-    output logic        [        4:0] total_coeff,
+    output logic                      accept,       // coeff_token read or failed
+    output logic        [        4:0] total_coeff,  // of the token accepted
     output logic                      fail,
     output err_vec_t                  fail_err,
+    output logic                      parsed,       // the block's last element is read
     output logic                      range,
     output logic                      idle,
 
@@ -38,442 +39,340 @@ module ids_cavlc_resid
     output chunk_t               wr_data
 );
 
-  localparam int unsigned MAX_PREFIX = 32;
-  localparam int unsigned CODE_W = 32;
-
-  // The coeff_token is read in the cycle the block starts, from R_IDLE
   typedef enum logic [1:0] {
-    R_IDLE,
-    R_LEVEL,
-    R_ZEROS,
-    R_RUN
+    P_TOKEN,
+    P_LEVEL,
+    P_ZEROS,
+    P_RUN
   } state_e;
 
-  typedef logic signed [LEVEL_W-1:0] level_t;
+  state_e       state_q;
+  logic   [4:0] max_q;
+  logic   [4:0] tc_q;
+  logic   [1:0] t1_q;
+  logic   [3:0] idx_q;  // level index, then run index
+  logic   [2:0] suffix_len_q;
+  logic   [3:0] zeros_left_q;
 
-  state_e                    state_q;
-  logic   [        1:0]      table_sel;  // coeff_token table, 3 for chroma DC
-  logic                      flc_sel;  // nC of 8 or more
-  logic   [        4:0]      max_q;
-  logic                      ac_q;
-  logic   [CHUNK_W-1:0]      chunk_q;
-  logic   [        4:0]      tc_q;
-  logic   [        1:0]      t1_q;
-  logic   [        4:0]      idx_q;
-  logic   [        2:0]      suffix_len_q;
-  logic   [        3:0]      zeros_left_q;
-  logic   [        4:0]      run_sum_q;
-  level_t [       15:0]      level_q;
-  logic   [       15:0][4:0] prior_q;  // zeros ahead of each level, from the top
+  logic         go;
+  logic         stall;
+  logic         bad;
+  logic         trunc;
+  logic         emit;
+  entry_t       entry;
+  logic         entry_valid_q;
+  entry_t       entry_q;
+  logic         level_busy;
+  logic         place_busy;
 
-  // Placement stage
-  logic                      place_q;
-  level_t [       15:0]      place_level_q;
-  logic   [       15:0][4:0] place_prior_q;
-  logic   [        4:0]      place_tc_q;
-  logic   [        4:0]      place_top_q;
-  logic   [CHUNK_W-1:0]      place_chunk_q;
-
-  logic                      wr_fire;
-  logic                      place_free;
-  logic                      finish;
-
-  assign wr_fire    = wr_valid && wr_ready;
-  assign place_free = !place_q || wr_fire;
-  assign idle       = (state_q == R_IDLE) && !place_q;
+  assign go = win_ok && !abort && !stall;
 
   // ==========================================================================
-  // coeff_token and trailing ones
+  // coeff_token: the four tables in parallel, nC picks one late
   // ==========================================================================
-  logic        tok_hit;
-  logic [ 4:0] tok_len;
-  logic [ 4:0] tok_tc;
-  logic [ 1:0] tok_t1;
-  logic [ 6:0] tok_take;
-  logic [ 4:0] tok_max_len;
-  logic [15:0] top16;
-
-  assign top16     = win[63:48];
-  assign flc_sel   = (nc >= 6'sd8);
-  assign table_sel = (nc < 6'sd0) ? 2'd3 : (nc < 6'sd2) ? 2'd0 : (nc < 6'sd4) ? 2'd1 : 2'd2;
+  token_t       tok;
+  token_t [3:0] tok_vlc;
+  logic         flc_sel;
+  logic   [1:0] table_sel;
+  logic   [6:0] tok_take;
+  logic   [4:0] tok_max_len;
 
   always_comb begin
-    logic [ 1:0] cls;
-    logic [ 4:0] len;
-    logic [15:0] code;
-    logic [ 4:0] tc;
-    logic [ 1:0] t1;
-    tok_hit = 1'b0;
-    tok_len = '0;
-    tok_tc  = '0;
-    tok_t1  = '0;
-    cls     = '0;
-    len     = '0;
-    code    = '0;
-    tc      = '0;
-    t1      = '0;
-    if (flc_sel) begin
-      // 6-bit fixed-length code, 000011 for no coefficients
-      tok_len = 5'd6;
-      if (win[63:58] == 6'b000011) begin
-        tok_hit = 1'b1;
-      end else begin
-        tok_tc  = {1'b0, win[63:60]} + 5'd1;
-        tok_t1  = win[59:58];
-        tok_hit = ({3'b000, tok_t1} <= tok_tc);
-      end
-    end else begin
-      for (int e = 0; e < $size(COEFF_TOKEN); e++) begin
-        {cls, len, code, tc, t1} = COEFF_TOKEN[e];
-        if (cls == table_sel && (top16 >> (5'd16 - len)) == code) begin
-          tok_hit = 1'b1;
-          tok_len = len;
-          tok_tc  = tc;
-          tok_t1  = t1;
-        end
-      end
-    end
-    tok_take    = 7'(tok_len) + 7'(tok_t1);
-    tok_max_len = flc_sel ? 5'd6 : (table_sel == 2'd3) ? 5'd8 : 5'd16;
+    for (int t = 0; t < 4; t++) tok_vlc[t] = token_lookup(2'(t), win[63:48]);
   end
 
-  // Trailing ones signs follow the token
-  logic [2:0] tok_signs;
-  assign tok_signs = 3'((win << tok_len) >> 61);
+  assign flc_sel     = (nc >= 6'sd8);
+  assign table_sel   = (nc < 6'sd0) ? 2'd3 : (nc < 6'sd2) ? 2'd0 : (nc < 6'sd4) ? 2'd1 : 2'd2;
+  assign tok         = flc_sel ? token_flc(win[63:58]) : tok_vlc[table_sel];
+  assign tok_take    = 7'(tok.len) + 7'(tok.trailing_ones);
+  assign tok_max_len = flc_sel ? 5'd6 : (table_sel == 2'd3) ? 5'd8 : 5'd16;
 
   // ==========================================================================
-  // level_prefix and level_suffix
+  // level_prefix and the lengths it sets, values follow in ids_cavlc_level
   // ==========================================================================
-  logic   [  LZ_W-1:0] prefix;
-  logic   [       4:0] suffix_size;
-  logic   [      28:0] suffix_bits;
-  logic   [CODE_W-1:0] suffix;
-  logic   [CODE_W-1:0] level_code;
-  logic   [CODE_W-1:0] magnitude;
-  level_t              level_value;
-  logic                level_sat;
-  logic   [       2:0] suffix_len_next;
-  logic   [       2:0] suffix_len_first;
-  logic   [       6:0] level_take;
+  logic [LZ_W-1:0] prefix;
+  logic [     4:0] suffix_size;
+  logic [     6:0] level_take;
+  logic            first_level;
+  logic [     2:0] suffix_len_next;
 
-  assign prefix      = lzc64(win);
-  assign suffix_bits = 29'((win << (prefix[5:0] + 6'd1)) >> 35);
+  assign prefix          = lzc64(win);
+  assign suffix_size     = level_suffix_size(prefix, suffix_len_q);
+  assign level_take      = 7'(prefix) + 7'd1 + 7'(suffix_size);
+  assign first_level     = (idx_q == 4'(t1_q)) && (t1_q != 2'd3);
+  assign suffix_len_next = level_suffix_next(prefix, suffix_len_q, first_level);
+
+  // A second level is read behind a first one of at most eight bits. Its
+  // prefix is counted at each of the eight offsets and the first level's
+  // length, found from the first byte alone, picks one. Levels of these
+  // lengths never saturate.
+  localparam int unsigned SHORT_LEN = 8;
+
+  logic [          4:0]      head_zeros;
+  logic [          4:0]      short_len;
+  logic                      short_level;
+  logic [          2:0]      short_suffix_len;
+  logic [SHORT_LEN-1:0][4:0] zeros_at;
+  logic [          4:0]      prefix_two;
+  logic [          4:0]      len_two;
+  logic [          2:0]      suffix_len_two_next;
+  logic                      two_levels;
+
+  assign head_zeros       = lzc16({win[63:56], 8'hff});
+  assign short_len        = head_zeros + 5'd1 + 5'(suffix_len_q);
+  assign short_level      = (head_zeros < 5'd8) && (short_len <= 5'(SHORT_LEN));
+  assign short_suffix_len = level_suffix_next(LZ_W'(head_zeros), suffix_len_q, first_level);
 
   always_comb begin
-    if (prefix == LZ_W'(14) && suffix_len_q == 3'd0) suffix_size = 5'd4;
-    else if (prefix >= LZ_W'(15)) suffix_size = 5'(prefix - LZ_W'(3));
-    else suffix_size = {2'b00, suffix_len_q};
-
-    suffix = (suffix_size == '0) ? '0 : CODE_W'(suffix_bits >> (5'd29 - suffix_size));
-
-    level_code = (CODE_W'((prefix > LZ_W'(15)) ? 4'd15 : prefix[3:0]) << suffix_len_q) + suffix;
-    if (prefix >= LZ_W'(15) && suffix_len_q == 3'd0) level_code = level_code + CODE_W'(15);
-    if (prefix >= LZ_W'(16))
-      level_code = level_code + (CODE_W'(1) << (prefix - LZ_W'(3))) - CODE_W'(4096);
-    if (idx_q == 5'(t1_q) && t1_q != 2'd3) level_code = level_code + CODE_W'(2);
-
-    // |levelVal| = levelCode / 2 + 1, negative for odd levelCode
-    magnitude = (level_code >> 1) + CODE_W'(1);
-    if (level_code[0]) begin
-      level_sat   = (magnitude > CODE_W'(32768));
-      level_value = level_sat ? level_t'(16'h8000) : level_t'(-magnitude[LEVEL_W-1:0]);
-    end else begin
-      level_sat   = (magnitude > CODE_W'(32767));
-      level_value = level_sat ? level_t'(16'h7fff) : level_t'(magnitude[LEVEL_W-1:0]);
-    end
-
-    suffix_len_next = (suffix_len_q == 3'd0) ? 3'd1 : suffix_len_q;
-    if (suffix_len_next < 3'd6 && magnitude > (CODE_W'(3) << (suffix_len_next - 3'd1))) begin
-      suffix_len_next = suffix_len_next + 3'd1;
-    end
-
-    level_take = 7'(prefix) + 7'd1 + 7'(suffix_size);
+    for (int o = 0; o < int'(SHORT_LEN); o++) zeros_at[o] = lzc16(win[62-o-:16]);
   end
 
-  assign suffix_len_first = (tok_tc > 5'd10 && tok_t1 != 2'd3) ? 3'd1 : 3'd0;
+  assign prefix_two = zeros_at[short_len[2:0]-3'd1];
+  assign len_two = prefix_two + 5'd1 + 5'(short_suffix_len);
+  assign suffix_len_two_next = level_suffix_next(LZ_W'(prefix_two), short_suffix_len, 1'b0);
+  assign two_levels = short_level && (prefix_two < 5'd14) && (5'(idx_q) + 5'd2 <= tc_q) &&
+      (7'(short_len) + 7'(len_two) <= avail);
 
   // ==========================================================================
-  // total_zeros and run_before
+  // total_zeros and up to two run_before a cycle
   // ==========================================================================
-  logic       tz_hit;
-  logic [3:0] tz_len;
-  logic [3:0] tz_value;
-  logic [4:0] tz_table;
-  logic       run_hit;
-  logic [3:0] run_len;
-  logic [3:0] run_value;
-  logic [2:0] run_table;
+  vlc_t        tz;
+  logic        runs_needed;
+  vlc_t        run_a;
+  vlc_t        run_b;
+  logic [ 3:0] zeros_a;
+  logic [ 3:0] zeros_b;
+  logic        end_a;
+  logic        end_b;
+  logic [10:0] head_b;
+  logic        two;
 
-  assign tz_table  = (max_q == 5'd4) ? 5'd16 + tc_q : tc_q;
-  assign run_table = (zeros_left_q > 4'd6) ? 3'd7 : zeros_left_q[2:0];
+  assign tz          = total_zeros_lookup((max_q == 5'd4) ? 5'd16 + tc_q : tc_q, win[63:55]);
+  assign runs_needed = (tz.value != '0) && (tc_q > 5'd1);
 
+  assign run_a       = run_lookup(zeros_left_q, win[63:53]);
+  assign zeros_a     = zeros_left_q - run_a.value;
+  assign end_a       = (zeros_a == '0) || (5'(idx_q) + 5'd2 >= tc_q);
+
+  // A second run is read behind a first code of up to three bits only
   always_comb begin
-    logic [4:0] tab;
-    logic [3:0] len;
-    logic [8:0] code;
-    logic [3:0] value;
-    tz_hit   = 1'b0;
-    tz_len   = '0;
-    tz_value = '0;
-    for (int e = 0; e < $size(TOTAL_ZEROS); e++) begin
-      {tab, len, code, value} = TOTAL_ZEROS[e];
-      if (tab == tz_table && (win[63:55] >> (4'd9 - len)) == code) begin
-        tz_hit   = 1'b1;
-        tz_len   = len;
-        tz_value = value;
-      end
-    end
+    case (run_a.len)
+      4'd1:    head_b = win[62:52];
+      4'd2:    head_b = win[61:51];
+      default: head_b = win[60:50];
+    endcase
   end
 
-  always_comb begin
-    logic [ 2:0] zl;
-    logic [ 3:0] len;
-    logic [10:0] code;
-    logic [ 3:0] value;
-    run_hit   = 1'b0;
-    run_len   = '0;
-    run_value = '0;
-    for (int e = 0; e < $size(RUN_BEFORE); e++) begin
-      {zl, len, code, value} = RUN_BEFORE[e];
-      if (zl == run_table && (win[63:53] >> (4'd11 - len)) == code) begin
-        run_hit   = 1'b1;
-        run_len   = len;
-        run_value = value;
-      end
-    end
-  end
+  assign run_b = run_lookup(zeros_a, head_b);
+  assign zeros_b = zeros_a - run_b.value;
+  assign end_b = (zeros_b == '0) || (5'(idx_q) + 5'd3 >= tc_q);
+  assign two     = !end_a && (run_a.len <= 4'd3) && run_b.hit && (run_b.value <= zeros_a) &&
+      (7'(run_a.len) + 7'(run_b.len) <= avail);
 
   // ==========================================================================
   // Parser
   // ==========================================================================
-  logic       bad;
-  logic       trunc;
-  logic       last_fill;  // last level of a block without zeros
-  logic       zeros_needed;
-  logic       runs_needed;
-  logic [4:0] zeros_total;
-
-  assign zeros_needed = (tc_q != max_q);
-  assign last_fill    = (idx_q + 5'd1 == tc_q) && !zeros_needed;
-  assign zeros_total  = zeros_needed ? 5'(tz_value) : 5'd0;
-  assign runs_needed  = (zeros_total != 5'd0) && (tc_q > 5'd1);
-
   always_comb begin
-    take     = 1'b0;
-    take_len = '0;
-    bad      = 1'b0;
-    trunc    = 1'b0;
-    finish   = 1'b0;
-    if (win_ok && !abort) begin
+    take                       = 1'b0;
+    take_len                   = '0;
+    bad                        = 1'b0;
+    trunc                      = 1'b0;
+    emit                       = 1'b0;
+    entry                      = '0;
+    entry.elem.idx             = idx_q;
+    entry.elem.tc              = tc_q;
+    entry.elem.t1              = t1_q;
+    entry.elem.ac              = ac;
+    entry.elem.chunk           = chunk;
+    entry.elem.zeros           = zeros_a;
+    entry.elem.two             = two;
+    entry.elem.zeros_two       = zeros_b;
+    entry.level.win            = win;
+    entry.level.prefix         = prefix;
+    entry.level.suffix_len     = suffix_len_q;
+    entry.level.first          = first_level;
+    entry.level_two.win        = win << short_len;
+    entry.level_two.prefix     = LZ_W'(prefix_two);
+    entry.level_two.suffix_len = short_suffix_len;
+
+    if (go) begin
       case (state_q)
-        R_IDLE: begin
+        P_TOKEN: begin
+          entry.elem.kind = E_TOKEN;
+          entry.elem.tc = tok.total_coeff;
+          entry.elem.t1 = tok.trailing_ones;
+          entry.elem.last = (tok.total_coeff == 5'(tok.trailing_ones)) &&
+              (tok.total_coeff == max_coeff);
+          entry.level.prefix = LZ_W'(tok.len);
           if (!start) begin
-          end else if (!tok_hit) begin
+          end else if (!tok.hit) begin
             bad   = 1'b1;
             trunc = (avail < 7'(tok_max_len));
           end else if (tok_take > avail) begin
             bad   = 1'b1;
             trunc = 1'b1;
-          end else if (tok_tc > max_coeff) begin
+          end else if (tok.total_coeff > max_coeff) begin
             bad = 1'b1;
           end else begin
             take     = 1'b1;
             take_len = tok_take;
-            finish   = (tok_tc == '0);
+            emit     = (tok.total_coeff != '0);
           end
         end
 
-        R_LEVEL: begin
+        P_LEVEL: begin
+          entry.elem.kind = E_LEVEL;
+          entry.elem.two  = two_levels;
+          entry.elem.last = (5'(idx_q) + (two_levels ? 5'd2 : 5'd1) == tc_q) && (tc_q == max_q);
           if (prefix > LZ_W'(MAX_PREFIX)) begin
             bad   = 1'b1;
             trunc = (7'(prefix) >= avail);
           end else if (level_take > avail) begin
             bad   = 1'b1;
             trunc = 1'b1;
-          end else if (!last_fill || place_free) begin
+          end else begin
             take     = 1'b1;
-            take_len = level_take;
-            finish   = last_fill;
+            take_len = two_levels ? 7'(short_len) + 7'(len_two) : level_take;
+            emit     = 1'b1;
           end
         end
 
-        R_ZEROS: begin
-          if (!zeros_needed) begin
-            finish = place_free;
-          end else if (!tz_hit) begin
+        P_ZEROS: begin
+          entry.elem.kind  = E_ZEROS;
+          entry.elem.zeros = tz.value;
+          entry.elem.last  = !runs_needed;
+          if (!tz.hit) begin
             bad   = 1'b1;
             trunc = (avail < 7'd9);
-          end else if (7'(tz_len) > avail) begin
+          end else if (7'(tz.len) > avail) begin
             bad   = 1'b1;
             trunc = 1'b1;
-          end else if (5'(tz_value) + tc_q > max_q) begin
+          end else if (5'(tz.value) + tc_q > max_q) begin
             bad = 1'b1;
-          end else if (runs_needed || place_free) begin
+          end else begin
             take     = 1'b1;
-            take_len = 7'(tz_len);
-            finish   = !runs_needed;
+            take_len = 7'(tz.len);
+            emit     = 1'b1;
           end
         end
 
-        R_RUN: begin
-          if (!run_hit) begin
+        default: begin
+          entry.elem.kind = E_RUNS;
+          entry.elem.last = two ? end_b : end_a;
+          if (!run_a.hit) begin
             bad   = 1'b1;
             trunc = (avail < 7'd11);
-          end else if (7'(run_len) > avail) begin
+          end else if (7'(run_a.len) > avail) begin
             bad   = 1'b1;
             trunc = 1'b1;
-          end else if (run_value > zeros_left_q) begin
+          end else if (run_a.value > zeros_left_q) begin
             bad = 1'b1;
-          end else if (place_free) begin
+          end else begin
             take     = 1'b1;
-            take_len = 7'(run_len);
-            finish   = (run_value == zeros_left_q) || (idx_q + 5'd2 >= tc_q);
+            take_len = 7'(run_a.len) + (two ? 7'(run_b.len) : 7'd0);
+            emit     = 1'b1;
           end
         end
-
-        default: ;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= R_IDLE;
+      state_q <= P_TOKEN;
     end else if (abort || bad) begin
-      state_q <= R_IDLE;
-    end else begin
+      state_q <= P_TOKEN;
+    end else if (take) begin
       case (state_q)
-        R_IDLE: begin
-          if (take) begin
-            if (tok_tc == '0) state_q <= R_IDLE;
-            else if (tok_t1 == tok_tc[1:0] && tok_tc <= 5'd3) state_q <= R_ZEROS;
-            else state_q <= R_LEVEL;
+        P_TOKEN: begin
+          if (tok.total_coeff > 5'(tok.trailing_ones)) state_q <= P_LEVEL;
+          else if (tok.total_coeff != '0 && tok.total_coeff < max_coeff) state_q <= P_ZEROS;
+        end
+        P_LEVEL: begin
+          if (5'(idx_q) + (two_levels ? 5'd2 : 5'd1) == tc_q) begin
+            state_q <= (tc_q < max_q) ? P_ZEROS : P_TOKEN;
           end
         end
-        R_LEVEL: begin
-          if (finish) state_q <= R_IDLE;
-          else if (take && idx_q + 5'd1 == tc_q) state_q <= R_ZEROS;
-        end
-        R_ZEROS: begin
-          if (finish) state_q <= R_IDLE;
-          else if (take) state_q <= R_RUN;
-        end
-        R_RUN:   if (finish) state_q <= R_IDLE;
-        default: state_q <= R_IDLE;
+        P_ZEROS: state_q <= runs_needed ? P_RUN : P_TOKEN;
+        default: if (entry.elem.last) state_q <= P_TOKEN;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == R_IDLE && take) begin
-      max_q        <= max_coeff;
-      ac_q         <= ac;
-      chunk_q      <= chunk;
-      tc_q         <= tok_tc;
-      t1_q         <= tok_t1;
-      idx_q        <= 5'(tok_t1);
-      suffix_len_q <= suffix_len_first;
-      level_q      <= '0;
-      for (int k = 0; k < 3; k++) begin
-        if (k < int'(tok_t1)) level_q[k] <= tok_signs[2-k] ? level_t'(-1) : level_t'(1);
-      end
-    end
-
-    if (state_q == R_LEVEL && take) begin
-      level_q[idx_q[3:0]] <= level_value;
-      idx_q               <= idx_q + 5'd1;
-      suffix_len_q        <= suffix_len_next;
-    end
-
-    // Zeros ahead of level k count from the top: all of total_zeros for the
-    // levels past the last run read, the running sum otherwise.
-    if (state_q == R_ZEROS && (take || finish)) begin
-      zeros_left_q <= 4'(zeros_total);
-      run_sum_q    <= '0;
-      idx_q        <= '0;
-      prior_q[0]   <= '0;
-      for (int k = 1; k < 16; k++) prior_q[k] <= zeros_total;
-    end
-
-    if (state_q == R_RUN && take) begin
-      zeros_left_q             <= zeros_left_q - run_value;
-      run_sum_q                <= run_sum_q + 5'(run_value);
-      prior_q[idx_q[3:0]+4'd1] <= run_sum_q + 5'(run_value);
-      idx_q                    <= idx_q + 5'd1;
-    end
-  end
-
-  // ==========================================================================
-  // Placement: level k lands at start + tc - 1 + total_zeros - k - zeros ahead
-  // ==========================================================================
-  level_t [15:0] level_last;
-
-  always_comb begin
-    level_last             = level_q;
-    level_last[idx_q[3:0]] = level_value;
-  end
-
-  logic [15:0][4:0] final_prior;
-  logic [ 4:0]      final_zeros;
-
-  always_comb begin
-    final_prior = prior_q;
-    final_zeros = (state_q == R_ZEROS) ? zeros_total : 5'(run_sum_q) + 5'(zeros_left_q);
-    if (state_q == R_LEVEL) begin
-      final_prior = '0;
-      final_zeros = '0;
-    end else if (state_q == R_ZEROS) begin
-      final_prior[0] = '0;
-      for (int k = 1; k < 16; k++) final_prior[k] = zeros_total;
-    end else if (state_q == R_RUN) begin
-      final_prior[idx_q[3:0]+4'd1] = run_sum_q + 5'(run_value);
-    end
-  end
-
-  // A placed chunk is always written, also when a later element fails, so
-  // that the write port keeps its handshake; the slot is discarded after.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      place_q <= 1'b0;
-    end else if (finish && state_q != R_IDLE) begin
-      place_q <= 1'b1;
-    end else if (wr_fire) begin
-      place_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish && state_q != R_IDLE) begin
-      place_level_q <= (state_q == R_LEVEL) ? level_last : level_q;
-      place_prior_q <= final_prior;
-      place_tc_q    <= tc_q;
-      place_top_q   <= 5'(ac_q) + tc_q - 5'd1 + final_zeros;
-      place_chunk_q <= chunk_q;
-    end
-  end
-
-  always_comb begin
-    wr_data = '0;
-    for (int p = 0; p < 16; p++) begin
-      for (int k = 0; k < 16; k++) begin
-        if (5'(k) < place_tc_q && place_top_q - 5'(k) - place_prior_q[k] == 5'(p)) begin
-          wr_data[p] = wr_data[p] | place_level_q[k];
+    if (take) begin
+      case (state_q)
+        P_TOKEN: begin
+          max_q        <= max_coeff;
+          tc_q         <= tok.total_coeff;
+          t1_q         <= tok.trailing_ones;
+          idx_q        <= 4'(tok.trailing_ones);
+          suffix_len_q <= (tok.total_coeff > 5'd10 && tok.trailing_ones != 2'd3) ? 3'd1 : 3'd0;
         end
-      end
+        P_LEVEL: begin
+          idx_q        <= idx_q + (two_levels ? 4'd2 : 4'd1);
+          suffix_len_q <= two_levels ? suffix_len_two_next : suffix_len_next;
+        end
+        P_ZEROS: begin
+          zeros_left_q <= tz.value;
+          idx_q        <= '0;
+        end
+        default: begin
+          zeros_left_q <= two ? zeros_b : zeros_a;
+          idx_q        <= idx_q + (two ? 4'd2 : 4'd1);
+        end
+      endcase
     end
   end
 
-  assign wr_valid    = place_q;
-  assign wr_chunk    = place_chunk_q;
+  // ==========================================================================
+  // Level values and placement, behind the parse stage
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) entry_valid_q <= 1'b0;
+    else if (!stall) entry_valid_q <= emit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit && !stall) entry_q <= entry;
+  end
+
+  value_entry_t level;
+  logic         level_valid;
+
+  ids_cavlc_level u_level (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .stall    (stall),
+      .in_valid (entry_valid_q),
+      .in       (entry_q),
+      .out_valid(level_valid),
+      .out      (level),
+      .busy     (level_busy)
+  );
+
+  ids_cavlc_place u_place (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(level_valid),
+      .in      (level),
+      .stall   (stall),
+      .range   (range),
+      .busy    (place_busy),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr_chunk(wr_chunk),
+      .wr_data (wr_data)
+  );
 
   // ==========================================================================
   // Results
   // ==========================================================================
-  assign done        = finish;
-  assign accept      = (state_q == R_IDLE) && (take || bad);
-  assign total_coeff = (state_q == R_IDLE) ? 5'd0 : tc_q;
+  assign accept      = (state_q == P_TOKEN) && (take || bad);
+  assign total_coeff = tok.total_coeff;
+  assign parsed      = (state_q == P_TOKEN);
+  assign idle        = parsed && !entry_valid_q && !level_busy && !place_busy;
   assign fail        = bad;
-  assign range       = (state_q == R_LEVEL) && take && level_sat;
 
   always_comb begin
     fail_err = '0;

@@ -14,6 +14,7 @@ module ids_cavlc_synout
     input logic       field,
     input logic       resid,
     input logic       pcm,
+    input logic       hold,     // the record waits for its residual commit
 
     // Skipped macroblock
     input logic                 push_skip,
@@ -37,14 +38,17 @@ module ids_cavlc_synout
     output logic       [MB_ADDR_W-1:0] syn_next_mb
 );
 
-  assign free = !syn_valid || syn_ready;
+  logic full_q;
+
+  assign syn_valid = full_q && !hold;
+  assign free      = !full_q || (syn_valid && syn_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      syn_valid <= 1'b0;
+      full_q <= 1'b0;
     end else begin
-      if (syn_ready) syn_valid <= 1'b0;
-      if (push_mb || push_skip || push_start || push_end || push_pic_end) syn_valid <= 1'b1;
+      if (syn_valid && syn_ready) full_q <= 1'b0;
+      if (push_mb || push_skip || push_start || push_end || push_pic_end) full_q <= 1'b1;
     end
   end
 

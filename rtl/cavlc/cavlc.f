@@ -8,4 +8,5 @@ rtl/cavlc/ids_cavlc_nbreq.sv
 rtl/cavlc/ids_cavlc_pcm.sv
 rtl/cavlc/ids_cavlc_synout.sv
 rtl/cavlc/ids_cavlc_mb.sv
+rtl/cavlc/ids_cavlc_slice.sv
 rtl/cavlc/ids_cavlc.sv

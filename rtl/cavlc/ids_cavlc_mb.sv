@@ -1,5 +1,5 @@
 // ============================================================================
-// ids_cavlc_mb.sv : CAVLC slice data and macroblock layer parser
+// ids_cavlc_mb.sv : CAVLC macroblock_layer parser and residual slot
 // ============================================================================
 
 module ids_cavlc_mb
@@ -7,31 +7,39 @@ module ids_cavlc_mb
   import ids_cavlc_pkg::*;
   import ids_cavlc_tables_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            pic_start,
-    input logic [MB_X_W:0] width_mbs,
-    input logic [MB_Y_W:0] height_mbs,
-    input logic            transform_8x8_mode,
-    input logic            direct_8x8_inference,
+    input logic clk,
+    input logic rst_n,
 
-    // Slice control
-    input  logic       slice_start,
-    // Only the fields that steer the macroblock layer are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  slice_hdr_t slice_hdr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       pic_end,
-    output logic       slice_done,
-    output err_vec_t   slice_err,
+    // Slice parameters
+    input logic              transform_8x8_mode,
+    input logic              direct_8x8_inference,
+    input slice_type_e       slice_type,
+    input logic        [4:0] num_ref_l0,
+    input logic        [4:0] num_ref_l1,
+
+    // Macroblock control
+    input  logic                     go,
+    input  logic     [MB_ADDR_W-1:0] go_mb_addr,
+    input  logic                     go_field,
+    input  logic                     abort,       // the slice fails
+    input  logic                     retire,      // the record is taken
+    output logic                     done,        // every element of the macroblock read
+    output logic                     fail,
+    output err_vec_t                 fail_err,
+    output logic                     slot_busy,   // residual writes, commit or discard ahead
 
     // Bit window
     input  logic [63:0] win,
     input  logic [ 6:0] avail,
     input  logic [ 2:0] byte_phase,
+    input  ue_t         ue,
     input  logic        win_ok,
     output logic        take,
     output logic [ 6:0] take_len,
+
+    // Neighbour context
+    input logic       nb_ok,
+    input nb_counts_t nb_counts,
 
     // Residual block decoder
     output logic                      rs_start,
@@ -39,12 +47,10 @@ module ids_cavlc_mb
     output logic        [        4:0] rs_max,
     output logic                      rs_ac,
     output logic        [CHUNK_W-1:0] rs_chunk,
-    output logic                      rs_abort,
     input  logic                      rs_accept,
     input  logic        [        4:0] rs_tc,
     input  logic                      rs_fail,
     input  err_vec_t                  rs_fail_err,
-    input  logic                      rs_range,
     input  logic                      rs_parsed,
     input  logic                      rs_idle,
 
@@ -58,125 +64,77 @@ module ids_cavlc_mb
     output logic                      commit_pcm,
     output logic                      discard,
 
-    // Syntax records
-    output logic                       syn_valid,
-    input  logic                       syn_ready,
-    output syn_kind_e                  syn_kind,
-    output mb_syntax_t                 syn_mb,
-    output err_vec_t                   syn_err,
-    output logic       [MB_ADDR_W-1:0] syn_next_mb,
-
-    // Neighbour context
-    output logic                    nb_req_valid,
-    input  logic                    nb_req_ready,
-    output logic    [MB_ADDR_W-1:0] nb_req_mb_addr,
-    output logic                    nb_req_field,
-    input  logic                    nb_rsp_valid,
-    input  nb_ctx_t                 nb_rsp,
-
-    output err_vec_t err
+    // Macroblock record
+    output mb_syntax_t rec,
+    output logic       field,
+    output logic       resid,
+    output logic       pcm,
+    output logic       hold    // the record waits for its commit
 );
 
-  typedef enum logic [4:0] {
-    S_IDLE,
-    S_SLICE_START,
-    S_LOOP,
-    S_SKIP_RUN,
-    S_SKIP,
-    S_SKIP_INFER,
-    S_MB_START,
-    S_FIELD,
-    S_MB_TYPE,
-    S_PCM_ALIGN,
-    S_PCM,
-    S_T8_INTRA,
-    S_INTRA_MODES,
-    S_CHROMA_PRED,
-    S_SUB_TYPE,
-    S_REF,
-    S_MVD,
-    S_CBP,
-    S_T8_INTER,
-    S_QP,
-    S_RESID,
-    S_MB_END,
-    S_NEXT,
-    S_CLOSE,
-    S_DONE
+  typedef enum logic [3:0] {
+    M_IDLE,
+    M_TYPE,
+    M_PCM_ALIGN,
+    M_PCM,
+    M_T8_INTRA,
+    M_INTRA_MODES,
+    M_CHROMA_PRED,
+    M_SUB_TYPE,
+    M_REF,
+    M_MVD,
+    M_CBP,
+    M_T8_INTER,
+    M_QP,
+    M_RESID,
+    M_END
   } state_e;
 
-  state_e                      state_q;
-  slice_type_e                 slice_type_q;
-  logic                        mbaff_q;
-  logic        [          4:0] num_ref_l0_q;
-  logic        [          4:0] num_ref_l1_q;
-  logic        [  MB_ADDR_W:0] pic_size_q;
-  logic        [  MB_ADDR_W:0] curr_q;
-  logic        [  MB_ADDR_W:0] pic_next_q;
-  logic        [         16:0] skip_left_q;
-  logic                        field_q;  // field flag of the current macroblock
-  logic                        pair_field_q;  // flag of the current MBAFF pair
-  logic                        hold_q;  // skipped top macroblock awaiting its flag
-  logic        [MB_ADDR_W-1:0] hold_addr_q;
-  err_vec_t                    close_err_q;
-
-  mb_syntax_t                  rec_q;
+  state_e             state_q;
+  logic               field_q;
+  mb_syntax_t         rec_q;
   // The type stays whole, though some fields are copied to the record at once
   /* verilator lint_off UNUSEDSIGNAL */
-  mbt_t                        mbt_q;
+  mbt_t               mbt_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  sub_t        [          3:0] sub_q;
-  logic        [          2:0] step_q;  // intra mode group or sub_mb_type index
-  logic                        mvd_y_q;  // second component of the current mvd
-  logic        [          7:0] ref_mask_q;  // {list 1, list 0} by partition
-  logic        [         31:0] mvd_mask_q;  // list, partition, sub-partition
-  chunk_mask_t                 chunks_q;  // chunks of the blocks with coefficients
-  logic                        no_sub8x8_q;
+  sub_t        [ 3:0] sub_q;
+  logic        [ 2:0] step_q;  // intra mode group or sub_mb_type index
+  logic               mvd_y_q;  // second component of the current mvd
+  logic        [ 7:0] ref_mask_q;  // {list 1, list 0} by partition
+  logic        [31:0] mvd_mask_q;  // list, partition, sub-partition
+  chunk_mask_t        chunks_q;  // chunks of the blocks with coefficients
+  logic               no_sub8x8_q;
+  logic               discard_pend_q;
+  logic               commit_pend_q;
 
-  blk_phase_e                  blk_phase;
-  logic        [          3:0] blk_idx;
-  logic                        blk_coded;
-  logic                        blk_last;
-  logic                        pcm_step_ok;
-  logic                        pcm_finished;
-  logic                        pcm_busy;
-  logic                        nb_ok;
-
-  nb_use_t                     nb_q;
+  blk_phase_e         blk_phase;
+  logic        [ 3:0] blk_idx;
+  logic               blk_coded;
+  logic               blk_last;
+  logic               blk_advance;
+  logic               pcm_step_ok;
+  logic               pcm_finished;
+  logic               pcm_busy;
 
   // ==========================================================================
   // Element decoders on the window
   // ==========================================================================
-  ue_t                         ue;
-  logic signed [         17:0] se;
-  logic                        ue_trunc;
-  logic                        bit0;
+  logic signed [17:0] se;
+  logic               ue_trunc;
+  logic               bit0;
+  logic               b_slice;
+  mbt_t               mbt_dec;
+  sub_t               sub_dec;
 
-  assign ue       = ue_decode(win);
   assign se       = se_map(ue.value);
   assign ue_trunc = (ue.len > avail);
   assign bit0     = win[63];
-
-  // ==========================================================================
-  // Derived slice and macroblock values
-  // ==========================================================================
-  logic b_slice;
-  logic i_slice;
-  logic mbaff;
-  logic in_picture;
-  mbt_t mbt_dec;
-  sub_t sub_dec;
-  logic syn_free;
-
-  assign b_slice    = (slice_type_q == SLICE_B);
-  assign i_slice    = (slice_type_q == SLICE_I);
-  assign mbaff      = mbaff_q;
-  assign in_picture = (curr_q < pic_size_q);
+  assign b_slice  = (slice_type == SLICE_B);
 
   always_comb begin
     logic [5:0] t;
     t = ue.value[5:0];
-    case (slice_type_q)
+    case (slice_type)
       SLICE_I: mbt_dec = intra_type(t);
       SLICE_P: mbt_dec = p_type(t);
       default: mbt_dec = b_type(t);
@@ -222,7 +180,7 @@ module ids_cavlc_mb
 
   always_comb begin
     logic [4:0] num;
-    num         = ref_pick[2] ? num_ref_l1_q : num_ref_l0_q;
+    num         = ref_pick[2] ? num_ref_l1 : num_ref_l0;
     ref_max     = field_q ? {num, 1'b1} : {1'b0, num};
     ref_one_bit = (ref_max == 6'd1);
     ref_quads   = mbt_q.is8x8 ? (4'b0001 << ref_pick[1:0]) : part_quads(mbt_q.part, ref_pick[1:0]);
@@ -236,8 +194,8 @@ module ids_cavlc_mb
 
   logic [1:0] multi_ref;
   sub_t [3:0] subs_now;
-  assign multi_ref[0] = (num_ref_l0_q != '0) || field_q;
-  assign multi_ref[1] = (num_ref_l1_q != '0) || field_q;
+  assign multi_ref[0] = (num_ref_l0 != '0) || field_q;
+  assign multi_ref[1] = (num_ref_l1 != '0) || field_q;
   assign subs_now     = {sub_dec, sub_q[2:0]};
 
   // ==========================================================================
@@ -248,116 +206,26 @@ module ids_cavlc_mb
 
   always_comb begin
     case (state_q)
-      S_MB_TYPE:     bad_value = !mbt_dec.valid;
-      S_CHROMA_PRED: bad_value = (ue.value > 17'd3);
-      S_SUB_TYPE:    bad_value = !sub_dec.valid;
-      S_CBP:         bad_value = (ue.value > 17'd47);
+      M_TYPE:        bad_value = !mbt_dec.valid;
+      M_CHROMA_PRED: bad_value = (ue.value > 17'd3);
+      M_SUB_TYPE:    bad_value = !sub_dec.valid;
+      M_CBP:         bad_value = (ue.value > 17'd47);
       default:       bad_value = (se > 18'sd25) || (se < -18'sd26);
     endcase
   end
 
   assign pad = 3'd0 - byte_phase;
 
-  logic     fail;
-  err_vec_t fail_err;
-  logic     push_mb;
-  logic     push_skip;
-  logic     push_held;
-  logic     push_start;
-  logic     push_end;
-  logic     push_pic_end;
-  logic     mb_start_go;
-  logic     blk_advance;
-  logic     nb_go;
-  logic     nb_free;
-  logic     pic_end_q;
-  logic     discard_pend_q;
-  logic     commit_pend_q;
-  logic     close_wait;
-  logic     infer_take;
-  logic     skip_top;
-
-  assign skip_top = mbaff && !curr_q[0];
-
   always_comb begin
-    take         = 1'b0;
-    take_len     = '0;
-    fail         = 1'b0;
-    fail_err     = '0;
-    push_mb      = 1'b0;
-    push_skip    = 1'b0;
-    push_held    = 1'b0;
-    push_start   = 1'b0;
-    push_end     = 1'b0;
-    push_pic_end = 1'b0;
-    rs_start     = 1'b0;
-    blk_advance  = 1'b0;
-    nb_go        = 1'b0;
-    mb_start_go  = 1'b0;
-    infer_take   = 1'b0;
+    take        = 1'b0;
+    take_len    = '0;
+    fail        = 1'b0;
+    fail_err    = '0;
+    rs_start    = 1'b0;
+    blk_advance = 1'b0;
 
     case (state_q)
-      S_IDLE: push_pic_end = pic_end_q && syn_free && !slice_start;
-
-      S_SLICE_START: push_start = syn_free;
-
-      S_SKIP_RUN: begin
-        if (win_ok) begin
-          if (!ue.valid || ue_trunc) begin
-            fail                                      = 1'b1;
-            fail_err[ue_trunc?ERR_TRUNC : ERR_SYNTAX] = 1'b1;
-          end else begin
-            take     = 1'b1;
-            take_len = ue.len;
-          end
-        end
-      end
-
-      S_SKIP: begin
-        if (skip_left_q != '0) begin
-          if (!in_picture) begin
-            fail                   = 1'b1;
-            fail_err[ERR_MB_COUNT] = 1'b1;
-          end else if (skip_top) begin
-            nb_go = nb_free;
-          end else begin
-            push_skip = syn_free;
-          end
-        end
-      end
-
-      S_SKIP_INFER: begin
-        // A top skip whose bottom is skipped too goes out now; otherwise it
-        // waits for the bottom's mb_field_decoding_flag.
-        if (nb_ok) push_skip = syn_free && (skip_left_q != 17'd1);
-        infer_take = nb_ok && (push_skip || skip_left_q == 17'd1);
-      end
-
-      S_MB_START: begin
-        if (!in_picture) begin
-          fail                   = 1'b1;
-          fail_err[ERR_MB_COUNT] = 1'b1;
-        end else if (nb_free) begin
-          mb_start_go = 1'b1;
-          nb_go       = !(mbaff && (!curr_q[0] || hold_q));
-        end
-      end
-
-      S_FIELD: begin
-        if (win_ok) begin
-          if (avail == '0) begin
-            fail                = 1'b1;
-            fail_err[ERR_TRUNC] = 1'b1;
-          end else if ((!hold_q || syn_free) && nb_free) begin
-            take      = 1'b1;
-            take_len  = 7'd1;
-            push_held = hold_q;
-            nb_go     = 1'b1;
-          end
-        end
-      end
-
-      S_MB_TYPE, S_CHROMA_PRED, S_SUB_TYPE, S_CBP, S_QP: begin
+      M_TYPE, M_CHROMA_PRED, M_SUB_TYPE, M_CBP, M_QP: begin
         if (win_ok) begin
           if (!ue.valid || ue_trunc) begin
             fail                                      = 1'b1;
@@ -372,7 +240,7 @@ module ids_cavlc_mb
         end
       end
 
-      S_T8_INTRA, S_T8_INTER: begin
+      M_T8_INTRA, M_T8_INTER: begin
         if (win_ok) begin
           if (avail == '0) begin
             fail                = 1'b1;
@@ -384,7 +252,7 @@ module ids_cavlc_mb
         end
       end
 
-      S_INTRA_MODES: begin
+      M_INTRA_MODES: begin
         if (win_ok) begin
           if (mode_len > avail) begin
             fail                = 1'b1;
@@ -396,7 +264,7 @@ module ids_cavlc_mb
         end
       end
 
-      S_REF: begin
+      M_REF: begin
         if (win_ok) begin
           if (ref_one_bit) begin
             if (avail == '0) begin
@@ -419,7 +287,7 @@ module ids_cavlc_mb
         end
       end
 
-      S_MVD: begin
+      M_MVD: begin
         if (win_ok) begin
           if (!ue.valid || ue_trunc) begin
             fail                                      = 1'b1;
@@ -434,7 +302,7 @@ module ids_cavlc_mb
         end
       end
 
-      S_PCM_ALIGN: begin
+      M_PCM_ALIGN: begin
         if (win_ok) begin
           if (7'(pad) > avail) begin
             fail                = 1'b1;
@@ -449,7 +317,7 @@ module ids_cavlc_mb
         end
       end
 
-      S_PCM: begin
+      M_PCM: begin
         if (pcm_step_ok && win_ok && !commit_pend_q) begin
           if (avail < 7'd32) begin
             fail                = 1'b1;
@@ -463,7 +331,7 @@ module ids_cavlc_mb
 
       // The next block is offered as soon as its predecessor's coeff_token
       // is read. A failure can still come from an earlier block.
-      S_RESID: begin
+      M_RESID: begin
         rs_start = blk_coded && nb_ok && !commit_pend_q;
         if (rs_fail) begin
           fail     = 1'b1;
@@ -473,19 +341,10 @@ module ids_cavlc_mb
         end
       end
 
-      S_MB_END: begin
+      M_END: begin
         if (rs_fail) begin
           fail     = 1'b1;
           fail_err = rs_fail_err;
-        end else begin
-          push_mb = rs_parsed && syn_free;
-        end
-      end
-
-      S_CLOSE: begin
-        if (!close_wait) begin
-          if (hold_q) push_held = syn_free;
-          else push_end = syn_free && nb_free && (close_err_q != '0);
         end
       end
 
@@ -493,213 +352,99 @@ module ids_cavlc_mb
     endcase
   end
 
-  assign rs_abort = (state_q == S_CLOSE);
+  assign done = (state_q == M_END) && rs_parsed && !rs_fail;
 
   // ==========================================================================
   // Sequencing
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q     <= S_IDLE;
-      hold_q      <= 1'b0;
-      close_err_q <= '0;
-    end else if (fail) begin
-      state_q     <= S_CLOSE;
-      close_err_q <= fail_err;
+      state_q <= M_IDLE;
+    end else if (abort) begin
+      state_q <= M_IDLE;
     end else begin
       case (state_q)
-        S_IDLE: if (slice_start) state_q <= S_SLICE_START;
+        M_IDLE: if (go) state_q <= M_TYPE;
 
-        S_SLICE_START: if (push_start) state_q <= S_LOOP;
-
-        // A slice that starts at or before a macroblock already decoded is
-        // not parsed. ids_mbp drops and flags it, and no residual slot is
-        // committed for macroblocks it would discard.
-        S_LOOP: begin
-          if ((MB_ADDR_W + 1)'(slice_hdr.first_mb) < pic_next_q) state_q <= S_CLOSE;
-          else state_q <= i_slice ? S_MB_START : S_SKIP_RUN;
-        end
-
-        S_SKIP_RUN: if (take) state_q <= (ue.value != '0) ? S_SKIP : S_MB_START;
-
-        S_SKIP: begin
-          if (skip_left_q == '0) begin
-            if (win_ok) state_q <= (avail == '0) ? S_CLOSE : S_MB_START;
-          end else if (nb_go) begin
-            state_q <= S_SKIP_INFER;
-          end
-        end
-
-        S_SKIP_INFER: begin
-          if (infer_take) begin
-            hold_q  <= (skip_left_q == 17'd1);
-            state_q <= S_SKIP;
-          end
-        end
-
-        S_MB_START:
-        if (mb_start_go) state_q <= (mbaff && (!curr_q[0] || hold_q)) ? S_FIELD : S_MB_TYPE;
-
-        S_FIELD: begin
+        M_TYPE: begin
           if (take) begin
-            state_q <= S_MB_TYPE;
-            hold_q  <= 1'b0;
-          end
-        end
-
-        S_MB_TYPE: begin
-          if (take) begin
-            if (mbt_dec.pcm) state_q <= S_PCM_ALIGN;
-            else if (mbt_dec.i_nxn) state_q <= transform_8x8_mode ? S_T8_INTRA : S_INTRA_MODES;
-            else if (mbt_dec.i16) state_q <= S_CHROMA_PRED;
-            else if (mbt_dec.is8x8) state_q <= S_SUB_TYPE;
-            else if (mbt_dec.direct16) state_q <= S_CBP;
+            if (mbt_dec.pcm) state_q <= M_PCM_ALIGN;
+            else if (mbt_dec.i_nxn) state_q <= transform_8x8_mode ? M_T8_INTRA : M_INTRA_MODES;
+            else if (mbt_dec.i16) state_q <= M_CHROMA_PRED;
+            else if (mbt_dec.is8x8) state_q <= M_SUB_TYPE;
+            else if (mbt_dec.direct16) state_q <= M_CBP;
             else if (ref_present(1'b0, 1'b0, mbt_dec.part, mbt_dec.pred, '0, multi_ref) != '0)
-              state_q <= S_REF;
-            else state_q <= S_MVD;
+              state_q <= M_REF;
+            else state_q <= M_MVD;
           end
         end
 
-        S_T8_INTRA: if (take) state_q <= S_INTRA_MODES;
+        M_T8_INTRA: if (take) state_q <= M_INTRA_MODES;
 
-        S_INTRA_MODES: begin
-          if (take && (rec_q.transform_8x8 || step_q == 3'd3)) state_q <= S_CHROMA_PRED;
+        M_INTRA_MODES: begin
+          if (take && (rec_q.transform_8x8 || step_q == 3'd3)) state_q <= M_CHROMA_PRED;
         end
 
-        S_CHROMA_PRED: if (take) state_q <= mbt_q.i16 ? S_QP : S_CBP;
+        M_CHROMA_PRED: if (take) state_q <= mbt_q.i16 ? M_QP : M_CBP;
 
-        S_SUB_TYPE: begin
+        M_SUB_TYPE: begin
           if (take && step_q == 3'd3) begin
             if (ref_present(1'b1, mbt_q.ref0, mbt_q.part, mbt_q.pred, subs_now, multi_ref) != '0)
-              state_q <= S_REF;
-            else if (mvd_present(1'b1, mbt_q.part, mbt_q.pred, subs_now) != '0) state_q <= S_MVD;
-            else state_q <= S_CBP;
+              state_q <= M_REF;
+            else if (mvd_present(1'b1, mbt_q.part, mbt_q.pred, subs_now) != '0) state_q <= M_MVD;
+            else state_q <= M_CBP;
           end
         end
 
-        S_REF: begin
+        M_REF: begin
           if (take && (ref_mask_q & (ref_mask_q - 8'd1)) == '0) begin
-            state_q <= (mvd_mask_q != '0) ? S_MVD : S_CBP;
+            state_q <= (mvd_mask_q != '0) ? M_MVD : M_CBP;
           end
         end
 
-        S_MVD: begin
+        M_MVD: begin
           if ((mvd_mask_q == '0) || (take && mvd_y_q && (mvd_mask_q & (mvd_mask_q - 32'd1)) == '0)) begin
-            state_q <= S_CBP;
+            state_q <= M_CBP;
           end
         end
 
-        S_CBP: begin
+        M_CBP: begin
           if (take) begin
             logic [5:0] cbp;
             cbp = mbt_q.i_nxn ? CBP_INTRA[ue.value[5:0]] : CBP_INTER[ue.value[5:0]];
             if (cbp[3:0] != '0 && transform_8x8_mode && !mbt_q.i_nxn && no_sub8x8_q &&
                 (!mbt_q.direct16 || direct_8x8_inference))
-              state_q <= S_T8_INTER;
-            else if (cbp != '0) state_q <= S_QP;
-            else state_q <= S_MB_END;
+              state_q <= M_T8_INTER;
+            else if (cbp != '0) state_q <= M_QP;
+            else state_q <= M_END;
           end
         end
 
-        S_T8_INTER: if (take) state_q <= S_QP;
+        M_T8_INTER: if (take) state_q <= M_QP;
 
-        S_QP: if (take) state_q <= S_RESID;
+        M_QP: if (take) state_q <= M_RESID;
 
-        S_RESID: if (blk_advance && blk_last) state_q <= S_MB_END;
+        M_RESID: if (blk_advance && blk_last) state_q <= M_END;
 
-        S_PCM_ALIGN: if (win_ok) state_q <= S_PCM;
+        M_PCM_ALIGN: if (win_ok) state_q <= M_PCM;
 
-        S_PCM: if (pcm_finished) state_q <= S_MB_END;
+        M_PCM: if (pcm_finished) state_q <= M_END;
 
-        // more_rbsp_data() right after the record when the window allows
-        S_MB_END: begin
-          if (push_mb) begin
-            if (!win_ok) state_q <= S_NEXT;
-            else if (avail == '0) state_q <= S_CLOSE;
-            else state_q <= i_slice ? S_MB_START : S_SKIP_RUN;
-          end
-        end
+        M_END: if (retire) state_q <= M_IDLE;
 
-        S_NEXT: if (win_ok) state_q <= (avail == '0) ? S_CLOSE : i_slice ? S_MB_START : S_SKIP_RUN;
-
-        S_CLOSE: begin
-          if (!close_wait && !hold_q && nb_free && (push_end || close_err_q == '0))
-            state_q <= S_DONE;
-          if (push_held) hold_q <= 1'b0;
-        end
-
-        S_DONE: begin
-          state_q     <= S_IDLE;
-          close_err_q <= '0;
-        end
-
-        default: state_q <= S_IDLE;
+        default: state_q <= M_IDLE;
       endcase
     end
-  end
-
-  // ==========================================================================
-  // First macroblock address not decoded in the picture
-  // ==========================================================================
-  always_ff @(posedge clk) begin
-    if (!rst_n) pic_next_q <= '0;
-    else if (pic_start) pic_next_q <= '0;
-    else if (state_q == S_DONE && curr_q > pic_next_q) pic_next_q <= curr_q;
-  end
-
-  // ==========================================================================
-  // Slice and macroblock state
-  // ==========================================================================
-  // The pair flag inferred from the neighbouring pairs, left first
-  logic infer_field;
-
-  assign infer_field = nb_q.pair_a_avail ? nb_q.pair_a_field : nb_q.pair_b_avail && nb_q.pair_b_field;
-
-  always_ff @(posedge clk) begin
-    if (state_q == S_IDLE && slice_start) begin
-      slice_type_q <= slice_hdr.slice_type;
-      mbaff_q      <= slice_hdr.mbaff_frame;
-      num_ref_l0_q <= slice_hdr.num_ref_idx_l0_minus1;
-      num_ref_l1_q <= slice_hdr.num_ref_idx_l1_minus1;
-      pic_size_q   <= (MB_ADDR_W + 1)'(width_mbs * height_mbs);
-      curr_q       <= (MB_ADDR_W + 1)'(slice_hdr.first_mb);
-      pair_field_q <= 1'b0;
-    end
-
-    if (state_q == S_SKIP_RUN && take) skip_left_q <= ue.value;
-
-    // Skipped macroblocks
-    if (push_skip) begin
-      curr_q      <= curr_q + 1'b1;
-      skip_left_q <= skip_left_q - 17'd1;
-    end
-    if (infer_take) begin
-      pair_field_q <= infer_field;
-      if (skip_left_q == 17'd1) begin
-        hold_addr_q <= curr_q[MB_ADDR_W-1:0];
-        curr_q      <= curr_q + 1'b1;
-        skip_left_q <= '0;
-      end
-    end
-
-    // Decoded macroblocks
-    if (mb_start_go) begin
-      field_q <= mbaff && pair_field_q;
-    end
-    if (state_q == S_FIELD && take) begin
-      field_q      <= bit0;
-      pair_field_q <= bit0;
-    end
-    if ((state_q == S_NEXT || push_mb) && win_ok && avail != '0) curr_q <= curr_q + 1'b1;
   end
 
   // ==========================================================================
   // Macroblock record
   // ==========================================================================
   always_ff @(posedge clk) begin
-    if (mb_start_go) begin
+    if (go) begin
+      field_q       <= go_field;
       rec_q         <= '0;
-      rec_q.mb_addr <= curr_q[MB_ADDR_W-1:0];
+      rec_q.mb_addr <= go_mb_addr;
       mbt_q         <= '0;
       sub_q         <= '0;
       step_q        <= '0;
@@ -708,7 +453,7 @@ module ids_cavlc_mb
       no_sub8x8_q   <= 1'b1;
     end
 
-    if (state_q == S_MB_TYPE && take) begin
+    if (state_q == M_TYPE && take) begin
       mbt_q          <= mbt_dec;
       rec_q.mb_type  <= ue.value[5:0];
       rec_q.mb_class <= mbt_dec.mb_class;
@@ -725,9 +470,9 @@ module ids_cavlc_mb
       if (mbt_dec.direct16 && !direct_8x8_inference) no_sub8x8_q <= 1'b0;
     end
 
-    if ((state_q == S_T8_INTRA || state_q == S_T8_INTER) && take) rec_q.transform_8x8 <= bit0;
+    if ((state_q == M_T8_INTRA || state_q == M_T8_INTER) && take) rec_q.transform_8x8 <= bit0;
 
-    if (state_q == S_INTRA_MODES && take) begin
+    if (state_q == M_INTRA_MODES && take) begin
       for (int k = 0; k < 4; k++) begin
         logic [3:0] blk;
         blk = rec_q.transform_8x8 ? 4'(4 * k) : {step_q[1:0], 2'(k)};
@@ -737,9 +482,9 @@ module ids_cavlc_mb
       step_q <= step_q + 3'd1;
     end
 
-    if (state_q == S_CHROMA_PRED && take) rec_q.chroma_mode <= ue.value[1:0];
+    if (state_q == M_CHROMA_PRED && take) rec_q.chroma_mode <= ue.value[1:0];
 
-    if (state_q == S_SUB_TYPE && take) begin
+    if (state_q == M_SUB_TYPE && take) begin
       sub_q[step_q[1:0]]           <= sub_dec;
       rec_q.sub_part[step_q[1:0]]  <= sub_dec.shape;
       rec_q.part_pred[step_q[1:0]] <= sub_dec.pred;
@@ -751,7 +496,7 @@ module ids_cavlc_mb
       end
     end
 
-    if (state_q == S_REF && take) begin
+    if (state_q == M_REF && take) begin
       for (int q = 0; q < 4; q++) begin
         if (ref_quads[q]) begin
           rec_q.ref_idx[ref_pick[2]][q] <= ref_one_bit ? REF_IDX_W'(!bit0) : REF_IDX_W'(ue.value);
@@ -760,7 +505,7 @@ module ids_cavlc_mb
       ref_mask_q[ref_pick] <= 1'b0;
     end
 
-    if (state_q == S_MVD && take) begin
+    if (state_q == M_MVD && take) begin
       for (int b = 0; b < 16; b++) begin
         if (mvd_blocks[b]) rec_q.mvd[mvd_pick[4]][b][mvd_y_q] <= MV_W'(se);
       end
@@ -768,14 +513,14 @@ module ids_cavlc_mb
       if (mvd_y_q) mvd_mask_q[mvd_pick] <= 1'b0;
     end
 
-    if (state_q == S_CBP && take) begin
+    if (state_q == M_CBP && take) begin
       rec_q.cbp <= mbt_q.i_nxn ? CBP_INTRA[ue.value[5:0]] : CBP_INTER[ue.value[5:0]];
     end
 
-    if (state_q == S_QP && take) rec_q.qp_delta <= 7'(se);
+    if (state_q == M_QP && take) rec_q.qp_delta <= 7'(se);
 
     // Coefficient counts of the residual blocks
-    if (state_q == S_RESID && rs_start && rs_accept && !rs_fail) begin
+    if (state_q == M_RESID && rs_start && rs_accept && !rs_fail) begin
       case (blk_phase)
         B_LUMA_DC:   rec_q.cbf_dc[0] <= (rs_tc != '0);
         B_LUMA:      rec_q.total_coeff_luma[blk_idx] <= rs_tc;
@@ -783,12 +528,12 @@ module ids_cavlc_mb
         default:     rec_q.total_coeff_chroma[blk_idx[2]][blk_idx[1:0]] <= rs_tc;
       endcase
     end
-    if (state_q == S_RESID && rs_start && rs_accept && !rs_fail && rs_tc != '0) begin
+    if (state_q == M_RESID && rs_start && rs_accept && !rs_fail && rs_tc != '0) begin
       chunks_q[rs_chunk] <= 1'b1;
     end
 
     // I_PCM: every block counts as 16 coefficients
-    if (state_q == S_PCM_ALIGN && win_ok) begin
+    if (state_q == M_PCM_ALIGN && win_ok) begin
       rec_q.total_coeff_luma   <= {16{5'd16}};
       rec_q.total_coeff_chroma <= {8{5'd16}};
       rec_q.cbf_luma           <= '1;
@@ -799,17 +544,17 @@ module ids_cavlc_mb
   end
 
   // ==========================================================================
-  // Residual blocks, neighbour context and I_PCM samples
+  // Residual blocks and I_PCM samples
   // ==========================================================================
   ids_cavlc_blkseq u_blkseq (
       .clk      (clk),
-      .init     (state_q == S_QP && take),
+      .init     (state_q == M_QP && take),
       .advance  (blk_advance),
       .i16      (mbt_q.i16),
       .cbp      (rec_q.cbp),
       .tc_luma  (rec_q.total_coeff_luma),
       .tc_chroma(rec_q.total_coeff_chroma),
-      .nb       (nb_q.counts),
+      .nb       (nb_counts),
       .phase    (blk_phase),
       .idx      (blk_idx),
       .coded    (blk_coded),
@@ -820,29 +565,11 @@ module ids_cavlc_mb
       .chunk    (rs_chunk)
   );
 
-  ids_cavlc_nbreq u_nbreq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .go         (nb_go),
-      .go_mb_addr (curr_q[MB_ADDR_W-1:0]),
-      .go_field   ((state_q == S_FIELD) ? bit0 : (mbaff && pair_field_q && state_q != S_SKIP)),
-      .clear      (state_q == S_CLOSE),
-      .free       (nb_free),
-      .ok         (nb_ok),
-      .ctx        (nb_q),
-      .req_valid  (nb_req_valid),
-      .req_ready  (nb_req_ready),
-      .req_mb_addr(nb_req_mb_addr),
-      .req_field  (nb_req_field),
-      .rsp_valid  (nb_rsp_valid),
-      .rsp        (nb_rsp)
-  );
-
   ids_cavlc_pcm u_pcm (
       .clk     (clk),
       .rst_n   (rst_n),
-      .clear   (mb_start_go),
-      .take    (state_q == S_PCM && take),
+      .clear   (go),
+      .take    (state_q == M_PCM && take),
       .samples (win[63:32]),
       .step_ok (pcm_step_ok),
       .finished(pcm_finished),
@@ -870,88 +597,34 @@ module ids_cavlc_mb
 
   always_ff @(posedge clk) begin
     if (!rst_n) commit_pend_q <= 1'b0;
-    else if (push_mb && has_resid) commit_pend_q <= 1'b1;
+    else if (retire && has_resid) commit_pend_q <= 1'b1;
     else if (commit) commit_pend_q <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
-    if (push_mb) begin
+    if (retire) begin
       commit_mask_q <= mbt_q.pcm ? chunk_mask_t'(27'h7f8ffff) : chunks_q;
       commit_pcm_q  <= mbt_q.pcm;
     end
   end
 
   // The discard waits until the chunk writes already placed have gone out
-  assign discard    = discard_pend_q && !commit_pend_q && rs_idle && !pcm_busy;
-  assign close_wait = discard_pend_q || commit_pend_q || !rs_idle || pcm_busy;
+  assign discard   = discard_pend_q && !commit_pend_q && rs_idle && !pcm_busy;
+  assign slot_busy = discard_pend_q || commit_pend_q || !rs_idle || pcm_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) discard_pend_q <= 1'b0;
-    else if (fail) discard_pend_q <= 1'b1;
+    else if (abort) discard_pend_q <= 1'b1;
     else if (discard) discard_pend_q <= 1'b0;
   end
 
   // ==========================================================================
-  // Syntax record output
+  // Record
   // ==========================================================================
-  logic skip_field;
-
-  always_comb begin
-    if (state_q == S_FIELD) skip_field = bit0;
-    else if (state_q == S_SKIP_INFER) skip_field = infer_field;
-    else skip_field = mbaff && pair_field_q;
-  end
-
-  ids_cavlc_synout u_synout (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_mb     (push_mb),
-      .rec         (rec_q),
-      .field       (field_q),
-      .resid       (has_resid),
-      .hold        (commit_pend_q),
-      .pcm         (mbt_q.pcm),
-      .push_skip   (push_skip || push_held),
-      .skip_addr   (push_held ? hold_addr_q : curr_q[MB_ADDR_W-1:0]),
-      .skip_field  (skip_field),
-      .b_slice     (b_slice),
-      .push_start  (push_start),
-      .push_end    (push_end),
-      .end_err     (close_err_q),
-      .end_next_mb (curr_q[MB_ADDR_W-1:0]),
-      .push_pic_end(push_pic_end),
-      .free        (syn_free),
-      .syn_valid   (syn_valid),
-      .syn_ready   (syn_ready),
-      .syn_kind    (syn_kind),
-      .syn_mb      (syn_mb),
-      .syn_err     (syn_err),
-      .syn_next_mb (syn_next_mb)
-  );
-
-  // ==========================================================================
-  // Picture end, held until its record goes out
-  // ==========================================================================
-  always_ff @(posedge clk) begin
-    if (!rst_n) pic_end_q <= 1'b0;
-    else if (pic_end) pic_end_q <= 1'b1;
-    else if (push_pic_end) pic_end_q <= 1'b0;
-  end
-
-  // ==========================================================================
-  // Slice end and error pulses
-  // ==========================================================================
-  assign slice_done = (state_q == S_DONE);
-  assign slice_err  = close_err_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err <= '0;
-    end else begin
-      err <= '0;
-      if (state_q == S_DONE) err <= close_err_q;
-      if (rs_range) err[ERR_RANGE] <= 1'b1;
-    end
-  end
+  assign rec   = rec_q;
+  assign field = field_q;
+  assign resid = has_resid;
+  assign pcm   = mbt_q.pcm;
+  assign hold  = commit_pend_q;
 
 endmodule

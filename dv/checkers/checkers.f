@@ -14,6 +14,7 @@ dv/checkers/ids_dbf_chk.sv
 dv/checkers/ids_cabac_chk.sv
 dv/checkers/ids_cabac_bind.sv
 dv/checkers/ids_cavlc_chk.sv
+dv/checkers/ids_cavlc_resid_chk.sv
 dv/checkers/ids_itq_chk.sv
 dv/checkers/ids_itq_scale_chk.sv
 dv/checkers/ids_itq_idct4_chk.sv

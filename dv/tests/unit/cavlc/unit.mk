@@ -7,7 +7,8 @@ CAVLC_STREAMS := $(CAVLC_OBJ)/streams
 CAVLC_LEVELS  := $(CAVLC_OBJ)/stream_levels.txt
 CAVLC_SRC     := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_bits_if.sv rtl/if/ids_mbsyn_if.sv \
                  rtl/if/ids_nbctx_if.sv rtl/if/ids_coef_if.sv $(shell cat rtl/cavlc/cavlc.f) \
-                 dv/checkers/ids_cavlc_chk.sv dv/tests/unit/cavlc/tb_cavlc_top.sv
+                 dv/checkers/ids_cavlc_chk.sv dv/checkers/ids_cavlc_resid_chk.sv \
+                 dv/tests/unit/cavlc/tb_cavlc_top.sv
 CAVLC_CPP     := dv/tests/unit/cavlc/tb_cavlc.cpp dv/tests/unit/cavlc/cavlc_ref.cpp \
                  dv/tests/unit/cavlc/cavlc_gen.cpp dv/tests/unit/cavlc/h264_stream.cpp
 CAVLC_MODEL   := $(abspath $(filter-out %ids_model_main.cpp,$(wildcard dv/model/*.cpp)))

@@ -36,7 +36,10 @@ module ids_cavlc_chk
     input logic   [CHUNK_W-1:0] wr_chunk,
     input chunk_t               wr_data,
     input logic                 commit,
-    input logic                 discard
+    input logic                 discard,
+
+    // Macroblock record taken by the slice loop
+    input logic mb_retire
 );
 
   // ==========================================================================
@@ -69,6 +72,21 @@ module ids_cavlc_chk
   a_advance_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
                    bits_advance |-> bits_valid && bits_advance_len != '0 && bits_advance_len <= 6'd32);
+
+  // ==========================================================================
+  // ids_mbp answers a neighbour request from the records it has seen, so no
+  // request is presented while a taken record is still held back
+  // ==========================================================================
+  logic held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_q <= 1'b0;
+    else if (mb_retire) held_q <= 1'b1;
+    else if (syn_valid) held_q <= 1'b0;
+  end
+
+  a_nb_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) nb_req_valid |-> !held_q || syn_valid);
 
   // ==========================================================================
   // Slice framing and macroblock order
@@ -152,5 +170,6 @@ bind ids_cavlc ids_cavlc_chk u_ids_cavlc_chk (
     .wr_chunk        (coef.wr_chunk),
     .wr_data         (coef.wr_data),
     .commit          (coef.commit),
-    .discard         (coef.discard)
+    .discard         (coef.discard),
+    .mb_retire       (u_slice.mb_retire)
 );

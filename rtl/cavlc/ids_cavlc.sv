@@ -154,6 +154,7 @@ module ids_cavlc
       .mb_fail        (mb_fail),
       .mb_fail_err    (mb_fail_err),
       .mb_slot_busy   (mb_slot_busy),
+      .mb_hold        (mb_hold),
       .fail           (slice_fail),
       .rs_abort       (rs_abort),
       .rs_range       (rs_range),

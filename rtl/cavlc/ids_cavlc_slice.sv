@@ -44,6 +44,7 @@ module ids_cavlc_slice
     input  logic                     mb_fail,
     input  err_vec_t                 mb_fail_err,
     input  logic                     mb_slot_busy,
+    input  logic                     mb_hold,
     output logic                     fail,
     output logic                     rs_abort,
     input  logic                     rs_range,
@@ -104,6 +105,7 @@ module ids_cavlc_slice
   logic        [MB_ADDR_W-1:0] hold_addr_q;
   err_vec_t                    close_err_q;
   logic                        pic_end_q;
+  logic                        nb_due_q;  // neighbour request deferred
 
   logic                        ue_trunc;
   logic                        i_slice;
@@ -172,7 +174,7 @@ module ids_cavlc_slice
             slice_fail                   = 1'b1;
             slice_fail_err[ERR_MB_COUNT] = 1'b1;
           end else if (skip_top) begin
-            nb_go = nb_free;
+            nb_go = nb_free && !mb_hold;
           end else begin
             skip_push = syn_free;
           end
@@ -192,7 +194,7 @@ module ids_cavlc_slice
           slice_fail_err[ERR_MB_COUNT] = 1'b1;
         end else if (nb_free) begin
           mb_start_go = 1'b1;
-          nb_go       = !needs_field;
+          nb_go       = !needs_field && !mb_hold;
         end
       end
 
@@ -201,7 +203,7 @@ module ids_cavlc_slice
           if (avail == '0) begin
             slice_fail                = 1'b1;
             slice_fail_err[ERR_TRUNC] = 1'b1;
-          end else if ((!hold_q || syn_free) && nb_free) begin
+          end else if ((!hold_q || syn_free) && nb_free && !mb_hold) begin
             take      = 1'b1;
             take_len  = 7'd1;
             push_held = hold_q;
@@ -210,7 +212,10 @@ module ids_cavlc_slice
         end
       end
 
-      S_MB: mb_retire = mb_done && syn_free;
+      S_MB: begin
+        nb_go     = nb_due_q && nb_free && !mb_hold;
+        mb_retire = mb_done && syn_free;
+      end
 
       S_CLOSE: begin
         if (!mb_slot_busy) begin
@@ -362,9 +367,19 @@ module ids_cavlc_slice
   // ==========================================================================
   // Neighbour requests and skipped records
   // ==========================================================================
+  // ids_mbp answers a request from the records it has taken, so a request
+  // waits while the previous macroblock's record is held for its commit. The
+  // macroblock layer parses the header meanwhile.
+  always_ff @(posedge clk) begin
+    if (!rst_n) nb_due_q <= 1'b0;
+    else if (fail) nb_due_q <= 1'b0;
+    else if (mb_start_go && !needs_field && mb_hold) nb_due_q <= 1'b1;
+    else if (state_q == S_MB && nb_go) nb_due_q <= 1'b0;
+  end
+
   assign nb_go_mb_addr = curr_q[MB_ADDR_W-1:0];
   assign nb_go_field   = (state_q == S_FIELD) ? bit0 : (mbaff && pair_field_q && state_q != S_SKIP);
-  assign nb_clear      = (state_q == S_CLOSE);
+  assign nb_clear      = (state_q == S_CLOSE) || mb_start_go;
 
   always_comb begin
     if (state_q == S_FIELD) skip_field = bit0;

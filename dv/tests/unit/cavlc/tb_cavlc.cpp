@@ -224,7 +224,8 @@ public:
             }
 
             // Neighbour service with a fixed response latency
-            top_->nb_req_ready = chance(ready_pct_);
+            // Like ids_mbp, a request waits while a record is offered
+            top_->nb_req_ready = chance(ready_pct_) && !top_->syn_valid;
             top_->nb_rsp_valid = 0;
             if (!nb_pending.empty() && nb_pending.front().first <= cycle_) {
                 int   addr = nb_pending.front().second;

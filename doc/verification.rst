@@ -555,6 +555,11 @@ also runs every check of section 3.
        latency
      - later
      - R5, F1, F8, F9, F14
+   * - ``perf-cavlc-qp22``
+     - the QP 22 IBBP picture set of the throughput set coded with CAVLC,
+       against the large build's targets at fixed latency
+     - later
+     - R5, F9, F14
 
 6.4 Not covered
 ---------------
@@ -651,14 +656,24 @@ Each line gives the reason.
        600 and 1,000. Replacement is round robin, with no policy that keeps
        the current column band resident.
    * - CAVLC throughput
-     - 1.65 to 2.5 cycles per coefficient on x264 streams
-       (``test-cavlc``), against an aim of about one.
+     - 1.21 cycles per coefficient at QP 2, 1.35 at QP 18, 1.69 at QP 30 and
+       2.00 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
+       of about one. Each coeff_token, each total_zeros and each header
+       element still takes a cycle of its own, which dominates where blocks
+       carry few coefficients.
    * - Timing closure
      - Only the CABAC arithmetic engine has been synthesized, placed and
-       routed on ASAP7 (``make synth-unit``). No other unit has been timed.
-       Designers expect long paths in the CAVLC level decode, the ITQ shift
-       and saturate stage, the ``ids_ref`` tag compare and allocation, the
-       ``ids_axi`` read arbitration and the ``ids_mbp`` token FIFO fan-out.
+       routed on ASAP7 (``make synth-unit``). ``ids_cavlc_resid`` and
+       ``ids_cavlc_mb`` were synthesized alone and timed after floorplan
+       (``make synth-unit SYN_TARGET=floorplan``) with no negative setup
+       slack at the slow corner. Their longest path is the window to
+       advance length path of the parse stage, 1.06 ns of logic, but the
+       loop it closes through the ``ids_bsr`` window shifter has not been
+       timed, and ``ids_cavlc`` as a whole cannot be read by the flow
+       because its ports are interfaces. No other unit has been timed.
+       Designers expect long paths in the ITQ shift and saturate stage, the
+       ``ids_ref`` tag compare and allocation, the ``ids_axi`` read
+       arbitration and the ``ids_mbp`` token FIFO fan-out.
    * - Mutants
      - The table and runner exist (``make -f Makefile -f
        dv/mutants/mutants.mk mutants``), but the mutation run is not part of
@@ -683,10 +698,9 @@ Each line gives the reason.
        ``ids_bsr`` unit test and the model check pass on the same case, so
        the cause lies behind the bit window. Outside CI (full set).
    * - ``sg-listmod-spatial``
-     - The ``ids_cavlc`` checker assertion at line 112 of
-       ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
-       modify their lists differently. Not yet analysed. Outside CI (full
-       set).
+     - The ``ids_cavlc`` checker assertion ``a_mb_order`` fires in picture
+       2, a B picture whose slices modify their lists differently. Not yet
+       analysed. Outside CI (full set).
    * - Constrained intra in MBAFF
      - One x264 MBAFF stream with constrained intra prediction uses a
        left-dependent mode beside a mixed intra and inter field pair. ffmpeg

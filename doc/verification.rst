@@ -319,7 +319,9 @@ average is above the target, and a run that does not complete fails because
 its figures cannot be measured. The throughput set is ``perf-large-qp22`` to
 ``perf-small-qp30``. The CABAC figure of 1.5 bins per cycle cannot be seen at
 the ports and is left to the CABAC unit test. ``perf-qp22-i`` reports the
-cycles per macroblock of QP 22 I pictures beside it.
+cycles per macroblock of QP 22 I pictures beside it. ``perf-cavlc-qp22`` checks the
+large build's targets on the QP 22 picture set coded with CAVLC, and
+``test-cavlc`` reports the CAVLC unit's cycles per coefficient on x264 streams.
 
 6. Test plan
 ============

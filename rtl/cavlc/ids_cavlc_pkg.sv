@@ -300,7 +300,7 @@ package ids_cavlc_pkg;
     logic               ac;
     logic [CHUNK_W-1:0] chunk;
     logic [3:0]         zeros;      // total_zeros, or zeros left after the first run
-    logic               two;        // a second level or run_before
+    logic               two;        // a second level or run, or a run behind total_zeros
     logic [3:0]         zeros_two;  // zeros left after the second run
   } elem_t;
 

@@ -94,6 +94,7 @@ module ids_cavlc_place
         zeros_next    = in.elem.zeros;
         prior_next[0] = '0;
         for (int k = 1; k < 16; k++) prior_next[k] = 5'(in.elem.zeros);
+        if (in.elem.two) prior_next[1] = 5'(in.elem.zeros - in.elem.zeros_two);
       end
 
       default: begin

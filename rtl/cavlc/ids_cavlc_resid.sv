@@ -134,7 +134,7 @@ module ids_cavlc_resid
       (7'(short_len) + 7'(len_two) <= avail);
 
   // ==========================================================================
-  // total_zeros and up to two run_before a cycle
+  // total_zeros with the first run_before, or up to two run_before a cycle
   // ==========================================================================
   vlc_t        tz;
   logic        runs_needed;
@@ -150,9 +150,29 @@ module ids_cavlc_resid
   assign tz          = total_zeros_lookup((max_q == 5'd4) ? 5'd16 + tc_q : tc_q, win[63:55]);
   assign runs_needed = (tz.value != '0) && (tc_q > 5'd1);
 
-  assign run_a       = run_lookup(zeros_left_q, win[63:53]);
-  assign zeros_a     = zeros_left_q - run_a.value;
-  assign end_a       = (zeros_a == '0) || (5'(idx_q) + 5'd2 >= tc_q);
+  // The first run is read at each length total_zeros can have
+  logic [10:0] head_first;
+  vlc_t        run_first;
+  logic [ 3:0] zeros_first;
+  logic        end_first;
+  logic        with_run;
+
+  always_comb begin
+    head_first = win[62:52];
+    for (int l = 2; l <= 9; l++) begin
+      if (tz.len == 4'(l)) head_first = win[63-l-:11];
+    end
+  end
+
+  assign run_first = run_lookup(tz.value, head_first);
+  assign zeros_first = tz.value - run_first.value;
+  assign end_first = (zeros_first == '0) || (tc_q <= 5'd2);
+  assign with_run    = runs_needed && run_first.hit && (run_first.value <= tz.value) &&
+      (7'(tz.len) + 7'(run_first.len) <= avail);
+
+  assign run_a = run_lookup(zeros_left_q, win[63:53]);
+  assign zeros_a = zeros_left_q - run_a.value;
+  assign end_a = (zeros_a == '0) || (5'(idx_q) + 5'd2 >= tc_q);
 
   // A second run is read behind a first code of up to three bits only
   always_comb begin
@@ -238,9 +258,11 @@ module ids_cavlc_resid
         end
 
         P_ZEROS: begin
-          entry.elem.kind  = E_ZEROS;
-          entry.elem.zeros = tz.value;
-          entry.elem.last  = !runs_needed;
+          entry.elem.kind      = E_ZEROS;
+          entry.elem.zeros     = tz.value;
+          entry.elem.two       = with_run;
+          entry.elem.zeros_two = zeros_first;
+          entry.elem.last      = !runs_needed || (with_run && end_first);
           if (!tz.hit) begin
             bad   = 1'b1;
             trunc = (avail < 7'd9);
@@ -251,7 +273,7 @@ module ids_cavlc_resid
             bad = 1'b1;
           end else begin
             take     = 1'b1;
-            take_len = 7'(tz.len);
+            take_len = 7'(tz.len) + (with_run ? 7'(run_first.len) : 7'd0);
             emit     = 1'b1;
           end
         end
@@ -293,7 +315,7 @@ module ids_cavlc_resid
             state_q <= (tc_q < max_q) ? P_ZEROS : P_TOKEN;
           end
         end
-        P_ZEROS: state_q <= runs_needed ? P_RUN : P_TOKEN;
+        P_ZEROS: state_q <= entry.elem.last ? P_TOKEN : P_RUN;
         default: if (entry.elem.last) state_q <= P_TOKEN;
       endcase
     end
@@ -314,8 +336,8 @@ module ids_cavlc_resid
           suffix_len_q <= two_levels ? suffix_len_two_next : suffix_len_next;
         end
         P_ZEROS: begin
-          zeros_left_q <= tz.value;
-          idx_q        <= '0;
+          zeros_left_q <= with_run ? zeros_first : tz.value;
+          idx_q        <= with_run ? 4'd1 : 4'd0;
         end
         default: begin
           zeros_left_q <= two ? zeros_b : zeros_a;

@@ -253,11 +253,11 @@ tests ref_idx greater than 1, so the store keeps both "greater than 0" and
 is the only one that advances the bit window. In one cycle it reads the
 coeff_token with its trailing ones signs, or one level_prefix with its suffix
 length, or two levels when the first is at most eight bits long, or
-total_zeros, or up to two run_before when the first code is at most three bits
-long. It keeps only what the next length depends on (TotalCoeff, suffixLength
-and zerosLeft). suffixLength follows from level_prefix alone, because a level
-suffix never carries levelCode past the next prefix step, so no level value is
-needed to read the next element. Each parse cycle passes the window it read to
+total_zeros with the first run_before, or up to two run_before when the first
+code is at most three bits long. It keeps only what the next length depends
+on (TotalCoeff, suffixLength and zerosLeft). suffixLength follows from
+level_prefix alone, because a level suffix never carries levelCode past the
+next prefix step, so no level value is needed to read the next element. Each parse cycle passes the window it read to
 the stages behind: the level stage extracts the suffix bits and forms the
 levelCode offset, the value stage adds them and saturates to 16 bits, and the
 placement stage collects the levels and runs of a block and writes the
@@ -271,7 +271,9 @@ failure found in a later element of an earlier block still closes the slice.
 The macroblock's syntax record is taken once its last element is read and
 held back until its chunks are written and its slot is committed, while the
 next macroblock's header is parsed. That macroblock's residual waits for the
-commit, so chunk writes of two macroblocks never mix in one slot.
+commit, so chunk writes of two macroblocks never mix in one slot. Its
+neighbour context request waits until the held record is offered, because
+``ids_mbp`` answers a request from the records it has taken.
 
 5. Pipeline and budgets
 =======================
@@ -296,8 +298,8 @@ the budget.
      - two bins per cycle, at least 1.5 on QP 22 I slices
    * - ``ids_cavlc``
      - coefficients + coded blocks + 10
-     - one or two levels, total_zeros or two run_before per cycle, one cycle
-       per coeff_token and per macroblock header element
+     - one or two levels, total_zeros and a run_before, or two run_before
+       per cycle, one cycle per coeff_token and per macroblock header element
    * - ``ids_mbp``
      - 40
      - one partition motion vector per cycle, 16 partitions, two lists

@@ -658,8 +658,8 @@ Each line gives the reason.
        600 and 1,000. Replacement is round robin, with no policy that keeps
        the current column band resident.
    * - CAVLC throughput
-     - 1.21 cycles per coefficient at QP 2, 1.35 at QP 18, 1.69 at QP 30 and
-       2.00 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
+     - 1.18 cycles per coefficient at QP 2, 1.30 at QP 18, 1.61 at QP 30 and
+       1.90 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
        of about one. Each coeff_token, each total_zeros and each header
        element still takes a cycle of its own, which dominates where blocks
        carry few coefficients.

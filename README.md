@@ -79,7 +79,7 @@ throughput set (x264, 640x368, IBBP, CABAC, 920 macroblocks a picture).
 | Reference bytes per inter macroblock, large build, QP 22 / 26 / 30 | at most 1,000 | 729.5 / 727.1 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.83 | `make test-cabac` |
 | Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.9 (98.8 / 100.8 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
-| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 | about one (design aim) | 1.21 / 1.35 / 1.69 | `make test-cavlc` |
+| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 | about one (design aim) | 1.18 / 1.30 / 1.61 | `make test-cavlc` |
 | Cycles per macroblock, small build | at most 600 | not measured (row spill engine not built) | `perf-small-qp*` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
 

@@ -669,7 +669,7 @@ Each line gives the reason.
        ``ids_cavlc_mb`` were synthesized alone and timed after floorplan
        (``make synth-unit SYN_TARGET=floorplan``) with no negative setup
        slack at the slow corner. Their longest path is the window to
-       advance length path of the parse stage, 1.06 ns of logic, but the
+       advance length path of the parse stage, 1.28 ns of logic, but the
        loop it closes through the ``ids_bsr`` window shifter has not been
        timed, and ``ids_cavlc`` as a whole cannot be read by the flow
        because its ports are interfaces. No other unit has been timed.

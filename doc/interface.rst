@@ -521,7 +521,7 @@ Offset  Bits   Field          Meaning
 0x1C    2      ADAPTIVE       adaptive_ref_pic_marking_mode_flag
 0x1C    3      MMCO_OVERFLOW  more than 12 operations were sent
 0x1C    11:8   MMCO_COUNT     operations stored, 0 to 12
-0x20    15:0   SLICE_COUNT    slices decoded
+0x20    15:0   SLICE_COUNT    slices decoded, closed slices included, dropped ones not
 0x24    16:0   CONCEALED      concealed macroblocks
 0x28    31:0   CYCLES         cycles from start to the status write request, saturating
 0x40    all    MMCO           12 entries of 8 bytes, entry k at 0x40 + 8k
@@ -744,7 +744,8 @@ Class  Name         Event
 =====  ===========  ==========================================================
 0      TRUNC        slice data ended early, or a stream read went past its end
 1      SYNTAX       illegal code or syntax value out of range
-2      MB_COUNT     macroblock count ran past the picture
+2      MB_COUNT     macroblock count ran past the picture, or no slice covered some
+                    macroblocks
 3      CABAC_TERM   end_of_slice_flag disagrees with the end of the NAL unit
 4      RANGE        a value was saturated at the standard's range
 5      AXI          SLVERR or DECERR response, one event per burst
@@ -758,14 +759,38 @@ Class  Name         Event
 --------------
 
 A slice that ends early, holds illegal syntax, runs past the picture or ends its
-CABAC data in the wrong place is closed and flagged. Its remaining macroblocks, up
-to the next slice's first macroblock or the end of the picture, are concealed.
-Macroblocks that no slice covers are concealed the same way, and CONCEALED counts
-them all. A concealed macroblock copies the co-located pixels of the nearest
-reference (smallest POC distance, ties to the lower slot) with zero motion and no
+CABAC data in the wrong place is closed and flagged. The macroblock in which the
+error was found and the rest of the slice, up to the next slice's first
+macroblock or the end of the picture, are concealed. A macroblock completed
+before the error is kept. Under CAVLC a slice ends early when an mb_skip_run or
+a macroblock reads the rbsp_stop_one_bit or a later bit, whatever those bits
+decode to. Under CABAC it ends early when the arithmetic decoder reads past the
+end of the NAL unit.
+
+A slice whose first_mb_in_slice is not beyond the last decoded macroblock, or
+lies outside the picture, is dropped and flagged as SLICE_DROP. A repeated slice
+is dropped this way. Macroblocks that no slice covers, because a slice was lost
+or dropped, are concealed and flagged as MB_COUNT.
+
+A concealed macroblock copies the co-located pixels of the nearest reference
+(smallest POC distance, ties to the lower slot) with zero motion and no
 residual, and is deblocked as a skipped inter macroblock. Without any reference
 it is mid-grey (128). A list entry without a picture is replaced by the
-concealment reference.
+concealment reference. CONCEALED counts every concealed macroblock. Each picture
+reports every class it saw in ERR_FLAGS, and ERR_COUNTc counts at least one
+event for each picture that reports class c.
+
+An intra prediction mode may read neighbouring samples that the standard marks
+as not available for intra prediction (clauses 8.3.1.2, 8.3.2.2, 8.3.3 and
+8.3.4), which only a stream that breaks the standard can do. Under constrained
+intra prediction this happens, for example, beside an MBAFF pair of one intra and
+one inter macroblock. Such a macroblock is decoded with the value 128 in place of
+every sample of a neighbouring edge that is not wholly available, and it is not
+flagged. The edges are the left column, the top row and the top-left sample of
+the block, and for Intra 16x16 and chroma of the macroblock, where each half of
+the chroma left column counts as an edge of its own. Unavailable top-right
+samples are replaced as the standard gives, by the last top sample. The 8x8
+reference filter (clause 8.3.2.2.1) leaves an unavailable edge at 128.
 
 Values pushed past the standard's ranges by corrupt but legal syntax are
 saturated and flagged as RANGE. An AXI error response is counted and flagged, and

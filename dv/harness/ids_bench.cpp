@@ -38,7 +38,10 @@ Bench::Bench(bool small_build, const MemoryConfig &config, uint64_t seed, Report
   context_.reset(new VerilatedContext);
   context_->randReset(2);
   context_->randSeed(int(seed & 0x7FFFFFFF));
-  context_->assertOn(true);
+  // Assertions start after the first reset. Verilator seeds the sampled copy
+  // of rst_n from the random initial state, so a disable iff on rst_n cannot
+  // be relied on at the very first edge.
+  context_->assertOn(false);
   context_->fatalOnError(false);
   top_.reset(new Vids_top(context_.get(), "ids_top"));
   top_->clk   = 0;
@@ -222,6 +225,7 @@ void Bench::hardware_reset(int cycles) {
   memory.reset();
   for (int i = 0; i < cycles; ++i) tick();
   in_reset_ = false;
+  context_->assertOn(true);
 }
 
 }  // namespace harness

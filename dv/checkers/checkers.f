@@ -1,13 +1,17 @@
 dv/checkers/ids_rd_if_chk.sv
 dv/checkers/ids_wr_if_chk.sv
+dv/checkers/ids_fifo_chk.sv
+dv/checkers/ids_fifo_bind.sv
 dv/checkers/ids_cmd_chk.sv
 dv/checkers/ids_cmd_bind.sv
 dv/checkers/ids_axi_chk.sv
+dv/checkers/ids_axi_rd_chk.sv
 dv/checkers/ids_axi_bind.sv
 dv/checkers/ids_bsr_chk.sv
 dv/checkers/ids_bsr_bind.sv
 dv/checkers/ids_cabac_engine_chk.sv
 dv/checkers/ids_ref_chk.sv
+dv/checkers/ids_ref_miss_chk.sv
 dv/checkers/ids_mci_chk.sv
 dv/checkers/ids_ipr_chk.sv
 dv/checkers/ids_dbf_chk.sv

@@ -145,3 +145,25 @@ bind ids_axi ids_wr_if_chk #(
     .rsp_valid(wb_wr.rsp_valid),
     .rsp_tag  (wb_wr.rsp_tag)
 );
+
+bind ids_axi_rd ids_axi_rd_chk #(
+    .SMALL(SMALL)
+) u_axi_rd_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .core_rst_n(core_rst_n),
+    .quiesce   (quiesce),
+    .req_valid ({ref_rd.req_valid, col_rd.req_valid, bsr_rd.req_valid, cmd_rd.req_valid}),
+    .grant     ({ref_rd.req_ready, col_rd.req_ready, bsr_rd.req_ready, cmd_rd.req_ready}),
+    .req_tag   ({ref_rd.req_tag, col_rd.req_tag, bsr_rd.req_tag, cmd_rd.req_tag}),
+    .rsp_valid ({ref_rd.rsp_valid, col_rd.rsp_valid, bsr_rd.rsp_valid, cmd_rd.rsp_valid}),
+    .rsp_last  ({ref_rd.rsp_last, col_rd.rsp_last, bsr_rd.rsp_last, cmd_rd.rsp_last}),
+    .rsp_tag   ({ref_rd.rsp_tag, col_rd.rsp_tag, bsr_rd.rsp_tag, cmd_rd.rsp_tag}),
+    .arid      (m_axi_arid),
+    .arvalid   (m_axi_arvalid),
+    .arready   (m_axi_arready),
+    .rid       (m_axi_rid),
+    .rlast     (m_axi_rlast),
+    .rvalid    (m_axi_rvalid),
+    .rready    (m_axi_rready)
+);

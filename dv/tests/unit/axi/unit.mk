@@ -7,7 +7,8 @@ AXI_TB_SRCS := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv \
                rtl/if/ids_wr_if.sv rtl/if/ids_pix_if.sv rtl/common/ids_fifo.sv \
                rtl/common/ids_ram_1r1w.sv -f rtl/axi/axi.f \
                dv/checkers/ids_rd_if_chk.sv dv/checkers/ids_wr_if_chk.sv \
-               dv/checkers/ids_axi_chk.sv dv/checkers/ids_axi_bind.sv \
+               dv/checkers/ids_fifo_chk.sv dv/checkers/ids_fifo_bind.sv \
+               dv/checkers/ids_axi_chk.sv dv/checkers/ids_axi_rd_chk.sv dv/checkers/ids_axi_bind.sv \
                dv/tests/unit/axi/ids_axi_tb.sv
 
 .PHONY: test-unit-axi

@@ -1,0 +1,18 @@
+// ============================================================================
+// ids_fifo_bind.sv : binds the FIFO checker to every ids_fifo
+// ============================================================================
+
+bind ids_fifo ids_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);

@@ -93,3 +93,4 @@ synth-unit:
 
 -include syn/syn.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk

@@ -93,4 +93,5 @@ synth-unit:
 
 -include syn/syn.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 include dv/formal/formal.mk

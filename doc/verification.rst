@@ -700,3 +700,108 @@ Each line gives the reason.
        error flag, and the model does the same. ``test-ipr`` runs one such
        stream (``mbaff_constrained_left``) against the model. Neither the
        block nor the model detects the violation.
+
+9. Formal proofs
+================
+
+``make formal`` runs SymbiYosys on the places where the block has ordering
+and ownership rules. Each proof drives one module at its ports from a proof
+harness in ``dv/formal``, so a change inside the module leaves the harness
+valid. The harness assumes only what the module's neighbours guarantee. A
+failed, undecided or timed-out task fails the target. Yosys reads immediate
+assertions only, so each property is also written as a concurrent assertion
+in the module's bound checker, which Verilator runs in the unit test and in
+every top-level test.
+
+The property sets, their sizes and their proof methods are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 20 18
+
+   * - Proof (task)
+     - Properties
+     - Size
+     - Method
+   * - ``fifo.sby`` (``depth3``, ``depth4``)
+     - A tracked token of arbitrary fixed value, pushed at an arbitrary time,
+       leaves at exactly the pop its position predicts, so nothing is lost,
+       duplicated or reordered. Count, full and empty match a shadow
+       occupancy exactly. Resets at any time.
+     - WIDTH 4, DEPTH 3 and 4
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``ownership``)
+     - At most one grant a cycle and only to a valid request. No AR is
+       issued with an ID whose last R beat has not arrived. Every AR belongs
+       to the oldest granted request and carries an ID of its client's range.
+     - small build
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``routing``)
+     - For an arbitrary watched ID, each R beat reaches exactly the client
+       that was granted the request issued with that ID, with its tag and
+       last flag. No response leaves without an R beat.
+     - small build
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``progress``)
+     - A granted request is issued within 7 cycles, when the subordinate
+       accepts an AR within 2 cycles and no quiesce is requested.
+     - small build
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``limit``)
+     - Reads issued and not yet complete, plus granted requests not yet
+       issued, never exceed the build limit of eight.
+     - small build
+     - bounded, depth 12
+   * - ``ref_miss.sby``
+     - An entry is never requested again before its last beat. A watched
+       allocation's request has the allocation's length, each of its beats
+       is written to the word and location of its own line, and each of its
+       lines is made present exactly once.
+     - small build, 2 location bits
+     - bounded, depth 12
+
+In the read path proofs the responses come only for IDs that are open at the
+subordinate, with any order, interleaving and last flag. The column and
+reference clients use tags 0 to 3, so 16 IDs can be in use against a limit of
+eight. The harness resets the module in the first cycle only, and the core
+reset is tied to the port reset. In the miss table proof the tag stage
+allocates only while an entry is free, and memory returns each request's
+beats in any order between requests.
+
+``make formal JOBS=2`` passed every task, in 3 minutes 7 seconds of wall
+time on a shared machine. PDR did not converge on the read limit or the miss
+table within 500 seconds, so those two are bounded model checks of depth 12,
+run with abc bmc3. Within 12 cycles of reset the harness can grant the ninth
+request, so the first overflow is within reach, but a longer history is not.
+The FIFO, ownership, routing and progress proofs were run against planted
+faults on copies of the RTL (a FIFO read pointer that wraps early, an ID not
+marked busy at its grant, an R beat decoded to the wrong client, an AR that
+drops while waiting), and each fault was caught. The read limit and miss
+table checks were not run against planted faults.
+
+The locking rule of the reference cache (a locked line is not replaced) and
+the slice bank release protocol have no proof. The locking rule is checked by
+the ``ids_ref`` checker in simulation only.
+
+10. Code coverage
+=================
+
+``make coverage`` builds the tests of ``make test`` with Verilator line and
+user coverage (``--coverage-line --coverage-user``) into their own folder,
+runs them, merges the counts with ``verilator_coverage`` and reports line and
+branch points per unit against 90 percent. A branch point is an arm of an
+``if`` or ``case``. Points outside ``rtl`` (checkers, testbenches, the
+coverage writer) are not counted. ``dv/coverage/exclusions`` lists excluded
+RTL lines, one line each with its reason, and is empty at present. The target
+fails when a test fails, when a unit or the total is below 90 percent, when an
+exclusion matches nothing or when a cover point of
+``dv/tests/cover_points.txt`` is not hit. It is not part of CI.
+
+A bound module writes the counts from the model's final block. The harness
+and the ``ids_axi``, ``ids_cavlc``, ``ids_cmd``, ``ids_dbf``, ``ids_ipr`` and
+``ids_itq`` testbenches call the final block. The ``ids_bsr``, ``ids_cabac``,
+``ids_mbp``, ``ids_mci`` and ``ids_ref`` testbenches do not, so their unit
+runs add nothing to the figures and those units are measured by the
+top-level runs alone.
+
+No complete coverage run has been made yet.

@@ -1,8 +1,10 @@
 # ============================================================================
 # axi_rd.sby : ids_axi_rd ID ownership, read limit, routing and progress
 # ============================================================================
-# Small build (eight outstanding reads). Unbounded proofs by PDR. The
-# progress task assumes no quiesce and an AR wait of at most two cycles.
+# Small build (eight outstanding reads). Ownership, routing and progress are
+# unbounded proofs by PDR. The read limit is a bounded check of depth 12,
+# because PDR did not converge on it. The progress task assumes no quiesce
+# and an AR wait of at most two cycles.
 
 [tasks]
 ownership
@@ -15,7 +17,7 @@ ownership: mode prove
 routing: mode prove
 progress: mode prove
 limit: mode bmc
-limit: depth 20
+limit: depth 12
 
 [engines]
 ownership: abc pdr

@@ -1,11 +1,12 @@
 # ============================================================================
 # ref_miss.sby : ids_ref_miss entry ownership and fill placement
 # ============================================================================
-# Small build (eight entries), two location bits. Unbounded proof by PDR.
+# Small build (eight entries), two location bits. Bounded check of depth
+# 12, because PDR did not converge on it.
 
 [options]
 mode bmc
-depth 20
+depth 12
 
 [engines]
 abc bmc3

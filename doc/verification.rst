@@ -896,6 +896,24 @@ Each line gives the reason.
        error flag, and the model does the same. ``test-ipr`` runs one such
        stream (``mbaff_constrained_left``) against the model. Neither the
        block nor the model detects the violation.
+   * - Coverage figures
+     - ``make coverage`` has not finished a run. The figures of section 10
+       come from a part of its top-level runs only, and several units are
+       below 90 percent there. The target is not in CI.
+   * - ``test-unit-axi`` in the coverage build
+     - Built with ``--coverage-line``, the ``ids_axi`` unit test stops in
+       cycle 9 on an AR address that is not aligned to its burst size. The
+       same test passes in the normal build. Not yet analysed.
+   * - Unit runs without a final block
+     - The ``ids_bsr``, ``ids_cabac``, ``ids_mbp``, ``ids_mci`` and
+       ``ids_ref`` testbenches never call the model's final block, so their
+       unit runs write no coverage counts.
+   * - Bounded proofs
+     - The read limit of ``ids_axi_rd`` and the ``ids_ref_miss`` fill
+       properties are proved to depth 12 only (section 9).
+   * - Proofs not written
+     - The reference cache locking rule and the slice bank release
+       protocol have no formal proof.
 
 9. Formal proofs
 ================
@@ -1000,4 +1018,106 @@ and the ``ids_axi``, ``ids_cavlc``, ``ids_cmd``, ``ids_dbf``, ``ids_ipr`` and
 runs add nothing to the figures and those units are measured by the
 top-level runs alone.
 
-No complete coverage run has been made yet.
+One run of ``make coverage JOBS=2 TEST_PARALLEL=1`` was started and stopped
+after 69 minutes of wall time, before it finished. By then it had run the
+top-level sets (``test-top-all``, 85 passed and 9 expected failures in the
+coverage build) and the unit targets ``test-bsr``, ``test-cabac-engine``,
+``test-cabac-init``, ``test-dbf``, ``test-ipr``, ``test-mbp``,
+``test-mbp-trace-small-wide`` (expected failure), ``test-mci-large`` and
+``test-unit-cmd``. ``test-unit-axi`` failed in the coverage build (section 8).
+``test-mci-small``, ``test-ref-large``, ``test-ref-small``, ``test-cavlc``,
+``test-itq``, ``test-cabac``, ``test-cabac-small`` and ``model-check`` had not
+run. The top-level runs took 31 minutes and the harness builds 11 minutes.
+The top-level runner reported 46 of 47 cover points hit. The missed point,
+``damaged_picture_concealed``, was added to the list while the run was in
+progress, after its harness was built, so this run does not decide it.
+
+The figures merged from the 118 coverage files written by then are listed
+below. They are partial figures, not a result of the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 20 15
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+   * - ``axi``
+     - 82 of 82
+     - 100.0 %
+     - 140 of 140
+     - 100.0 %
+   * - ``bsr``
+     - 275 of 310
+     - 88.7 %
+     - 438 of 506
+     - 86.6 %
+   * - ``cabac``
+     - 683 of 721
+     - 94.7 %
+     - 911 of 1032
+     - 88.3 %
+   * - ``cavlc``
+     - 203 of 232
+     - 87.5 %
+     - 352 of 390
+     - 90.3 %
+   * - ``cmd``
+     - 207 of 210
+     - 98.6 %
+     - 209 of 212
+     - 98.6 %
+   * - ``common``
+     - 96 of 96
+     - 100.0 %
+     - 424 of 424
+     - 100.0 %
+   * - ``dbf``
+     - 194 of 283
+     - 68.6 %
+     - 369 of 380
+     - 97.1 %
+   * - ``ipr``
+     - 193 of 195
+     - 99.0 %
+     - 275 of 280
+     - 98.2 %
+   * - ``itq``
+     - 257 of 259
+     - 99.2 %
+     - 358 of 362
+     - 98.9 %
+   * - ``mbp``
+     - 380 of 402
+     - 94.5 %
+     - 699 of 726
+     - 96.3 %
+   * - ``mci``
+     - 162 of 169
+     - 95.9 %
+     - 262 of 288
+     - 91.0 %
+   * - ``ref``
+     - 178 of 178
+     - 100.0 %
+     - 276 of 280
+     - 98.6 %
+   * - ``top`` (``rtl/top``, ``ids_pkg``)
+     - 0 of 0
+     - n/a
+     - 40 of 40
+     - 100.0 %
+   * - Total
+     - 2910 of 3137
+     - 92.8 %
+     - 4753 of 5060
+     - 93.9 %
+
+The ``ids_cavlc`` and ``ids_itq`` figures come from the top-level runs only,
+because their unit tests had not run. Of the 89 line points missed in
+``ids_dbf``, 87 are case items of the threshold tables in
+``ids_dbf_thresh.sv`` (the QP indices that no test stream reaches). No RTL
+line has been excluded. The RTL has no covergroups or cover properties, so
+the user column is empty.

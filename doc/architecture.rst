@@ -296,6 +296,35 @@ beside such a frame pair has one half. A block's edge is available only if all
 its samples are, as the standard requires. The value of a sample that is not
 available is given in the interface specification (section 10.2).
 
+4.7 CAVLC residual pipeline
+---------------------------
+
+``ids_cavlc`` reads residual blocks in four registered stages. The parse stage
+is the only one that advances the bit window. In one cycle it reads the
+coeff_token with its trailing ones signs, or one level_prefix with its suffix
+length, or two levels when the first is at most eight bits long, or
+total_zeros with the first run_before, or up to two run_before when the first
+code is at most three bits long. It keeps only what the next length depends
+on (TotalCoeff, suffixLength and zerosLeft). suffixLength follows from
+level_prefix alone, because a level suffix never carries levelCode past the
+next prefix step, so no level value is needed to read the next element. Each
+parse cycle passes the window it read to the stages behind: the level stage
+extracts the suffix bits and forms the levelCode offset, the value stage adds
+them and saturates to 16 bits, and the placement stage collects the levels and
+runs of a block and writes the finished chunk. The next block's coeff_token is therefore read in the cycle
+after the previous block's last run, while its levels are still in the stages
+behind.
+
+The macroblock layer offers each coded block as soon as the previous block's
+coeff_token is read, with nC formed from the counts already returned. A
+failure found in a later element of an earlier block still closes the slice.
+The macroblock's syntax record is taken once its last element is read and
+held back until its chunks are written and its slot is committed, while the
+next macroblock's header is parsed. That macroblock's residual waits for the
+commit, so chunk writes of two macroblocks never mix in one slot. Its
+neighbour context request waits until the held record is offered, because
+``ids_mbp`` answers a request from the records it has taken.
+
 5. Pipeline and budgets
 =======================
 
@@ -317,6 +346,10 @@ the budget.
    * - ``ids_cabac``
      - bins / 2
      - two bins per cycle, at least 1.5 on QP 22 I slices
+   * - ``ids_cavlc``
+     - coefficients + coded blocks + 10
+     - one or two levels, total_zeros and a run_before, or two run_before
+       per cycle, one cycle per coeff_token and per macroblock header element
    * - ``ids_mbp``
      - 40
      - one partition motion vector per cycle, 16 partitions, two lists
@@ -334,7 +367,8 @@ the budget.
      - three-cycle recursion per intra 4x4 block, one block per cycle inter
    * - ``ids_dbf``
      - 60
-     - 48 line segments at four per cycle, plus turnaround
+     - 48 edge segments of four lines at one per cycle (56 for a frame
+       macroblock under a field pair), three cycles to start
    * - ``ids_axi`` write-back
      - 24
      - 24 beats of 16 bytes
@@ -406,6 +440,13 @@ word. Registers also hold the left pair's right column in picture rows (32 luma
 and 16 chroma rows per component) and the right column and last row of the
 current pair's top macroblock.
 
+The ``ids_dbf`` line store is one RAM wrapper instance of one word per
+macroblock column, or per pair column in MBAFF. A word holds the last eight
+luma rows and the last four rows of each chroma plane of the macroblock or
+pair, in picture order, and the deblocking parameters of the bottom block row
+of both macroblocks of the pair (the parameters of a progressive macroblock
+twice). The field flag of the pair is part of those parameters.
+
 6.4 Co-located motion
 ---------------------
 
@@ -420,12 +461,125 @@ records are tagged with their source slot and refetched when a later slice's
 RefPicList1[0] differs, because slices of one picture may order their lists
 differently.
 
+In an MBAFF frame the co-located macroblock and its 4x4 row depend on the
+frame or field mode of the current macroblock and of the co-located pair
+(ITU-T H.264, table 8-8), so a direct macroblock reads both records of the
+co-located pair. A frame macroblock over a field pair reads the field
+macroblock whose parity is nearer in POC, rows 2b and 2b + 1 for a current
+macroblock with bottom flag b, and doubles the vertical vector. A field
+macroblock over a frame pair reads rows 0 and 2 of the top macroblock for its
+upper half and of the bottom macroblock for its lower half, and halves the
+vertical vector toward zero. Under direct_8x8_inference these are the
+outer-column blocks of all four rows, which is why the record keeps all sixteen
+blocks. The prefetcher keeps both records of a pair staged until a later pair
+is needed, so the bottom macroblock reuses them without a refetch.
+
+Temporal direct reads DistScaleFactor from a table that ``ids_mbp`` builds at
+the start of each B slice, one entry a cycle. It holds 16 entries indexed by
+frame refIdxL0, and in MBAFF slices 64 more indexed by parity and field
+refIdxL0 and computed from field POCs (80 cycles in all). A field macroblock
+maps the co-located reference to the field that the co-located block used, or,
+over a frame pair, to the field of its own parity. Spatial direct compares the
+stored vertical vector unscaled for colZeroFlag. Weighting in ``ids_mci``
+follows the same rules: implicit weights use field POCs for field
+macroblocks, and explicit weights are indexed by refIdx >> 1.
+
 6.5 Write-back
 --------------
 
-``ids_dbf`` releases a row segment only when no later edge can change it. The
-write-back buffer in ``ids_axi`` combines segments of four adjacent macroblocks
-into 64-byte bursts, with WSTRB limited to the picture width at the right edge.
+``ids_dbf`` releases a row segment only when no later edge can change it. A
+segment is 16 bytes of one picture row, so a field pair leaves as 32 luma and
+16 chroma rows with its two macroblocks interleaved. The write-back buffer in
+``ids_axi`` keeps one 64-byte slot per picture row in flight (luma rows by y
+mod 64, chroma rows by y mod 32) and combines segments of four adjacent
+macroblock columns into one burst, with WSTRB limited to the picture width at
+the right edge. The segments of a row arrive in column order, and at most 38
+luma and 18 chroma rows are in flight in MBAFF, so the buffer serves both
+frame kinds unchanged.
+
+6.6 Deblocking
+--------------
+
+``ids_dbf`` filters macroblocks in decoding order, which in MBAFF is the top
+and then the bottom macroblock of each pair, pairs in raster order. It keeps
+the current macroblock in a block buffer, the left macroblock or left pair in
+two left buffers, the rows above in a top store loaded from the line store, and
+in MBAFF the finished top macroblock in a pair buffer while the bottom one is
+filtered. Blocks hold a macroblock's own rows, so the rows of a field
+macroblock are its field lines.
+
+Every edge of a macroblock is cut into segments of four lines, and each
+segment is one op in a fixed order: luma left edge, chroma left edges, luma
+inner vertical edges, chroma inner vertical edges, luma top edge, luma inner
+horizontal edges, chroma top edges, chroma inner horizontal edges. An op names
+its p and q sides as four row slices of four samples, each a pointer to a
+block and a row. The pipeline decodes the op, computes the boundary strength
+and thresholds, reads the slices, filters them in two stages and writes the
+changed samples back. Ops that share samples are at least four cycles apart,
+which covers the three-cycle read-to-write latency. The large build filters
+four lines per cycle and the small build two, so an op takes one or two
+cycles.
+
+The op pointers carry the MBAFF geometry of ITU-T H.264, clause 8.7.1 and
+table 6-4:
+
+* A left edge between pairs of the same kind maps rows one to one. Beside a
+  field pair the lines of a frame macroblock are taken by parity, so that all
+  four lines of an op have their p samples in one field macroblock. A field
+  macroblock beside a frame pair takes its p samples from alternate rows of
+  the left frame macroblocks.
+* The top edge of a frame macroblock under a field pair is filtered twice,
+  once per field, with the q rows of that parity and the p rows of the field
+  macroblock above. These are the two extra passes of four luma and four
+  chroma ops.
+* The top edge of a field macroblock uses the rows of its own parity above,
+  from the top field macroblock of a field pair above or from the bottom frame
+  macroblock of a frame pair above. The bottom macroblock of a frame pair
+  filters its top edge against the pair buffer.
+
+Boundary strength follows clause 8.7.2.1. Across a macroblock edge between a
+frame and a field macroblock (mixedModeEdgeFlag) a macroblock without intra
+prediction or coefficients gets bS 1 without a motion test. bS 4 needs a
+vertical edge or frame macroblocks on both sides, so a horizontal macroblock
+edge of a field macroblock gets 3. The vertical motion limit of field
+macroblocks is 4 in quarter frame samples, which is 2 in the field vectors
+the unit receives. References are compared as pictures: slot and parity, so
+that the two fields of one frame differ. Left-edge lines get their own bS,
+because beside a pair of the other kind each line has its own p block. Chroma
+line k of the left edge takes the bS of luma row 2k in a field macroblock
+beside a frame pair and of luma row 4 x (k / 2) + (k mod 2) otherwise.
+qPav and the indices of clause 8.7.2.2 use the QP of the p macroblock of each
+op, which with the parity grouping is one macroblock per op.
+disable_deblocking_filter_idc 2 tests the slice of the left pair or the
+macroblock above.
+
+The left macroblock or pair leaves once the current one has filtered its left
+edges, except the last three luma rows and the last chroma row (six and two in
+MBAFF), which leave from the top store once the next row has filtered its top
+edges. Beside a frame pair the upper half of the left pair is final after the
+top macroblock and leaves then, and the rest after the bottom one. The line
+store is written with the left pair in the same step.
+
+The cycles per macroblock measured by ``make test-dbf-large`` and ``make
+test-dbf-small`` without stalls are listed below, against budgets of 60 and
+240.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - Large build
+     - Small build
+   * - progressive, 256 x 2 (small build 16 x 2) macroblocks, random
+       parameters
+     - 55.6
+     - 104.5
+   * - progressive x264 stream, 11 x 9 macroblocks
+     - 56.4
+     - 103.5
+   * - MBAFF x264 streams, 8 x 4 to 10 x 6 macroblocks
+     - 57.0 to 60.0
+     - 104.3 to 106.8
 
 7. Errors and concealment
 =========================

@@ -135,17 +135,26 @@ The first review's findings are listed below.
      - A frame macroblock over a field co-located pair reads 4x4 rows 1 and
        2, which a corner-only record lacks.
      - high
-     - Under direct_8x8_inference the record keeps the outer-column block of
-       every 4x4 row.
-     - MBAFF B streams of ``model-check``
-     - model only; MBAFF B direct is not built in ``ids_mbp``
+     - The record keeps all sixteen blocks, and a direct macroblock of an
+       MBAFF frame reads both records of the co-located pair and selects the
+       block by table 8-8 of the standard.
+     - ``test-mbp``: random MBAFF B pictures with pairs mixing frame and
+       field against the unit model, and the x264 traces
+       ``mbaff_b_spatial``, ``mbaff_b_temporal`` and
+       ``mbaff_b_temporal_cavlc``; MBAFF B streams of ``model-check``;
+       top-level ``mbaff-colocated-rows`` and ``mbaff-colocated-spatial``
+     - unit tests run and pass; the top-level tests wait for MBAFF in
+       ``ids_dbf``
    * - 13
      - Two field references of one frame compare equal by slot, giving bS 0
        where the standard gives 1.
      - high
      - The reference identity for deblocking is slot and parity.
-     - ``test-dbf`` (slot and parity compared), top-level ``mbaff``
-     - unit test runs; MBAFF deblocking is not built
+     - ``test-dbf`` trace case ``mbaff_cavlc_p``, whose field macroblocks
+       hold inner edges that only the parity decides, top-level ``mbaff``
+       and ``mbaff-small``
+     - run, passes in ``test-dbf``, ``mbaff``, ``mbaff-small`` and
+       ``mbaff-dbf-parity``
    * - 14
      - Eight read slots run at about 89% occupancy on the small build.
      - high
@@ -216,5 +225,4 @@ The second review's cases are listed below.
      - The neighbour context keeps both comparisons and resolves the
        condition for the current macroblock.
      - ``test-mbp`` MBAFF neighbour context against its model
-     - unit test runs; MBAFF top-level decoding waits for ``ids_ipr`` and
-       ``ids_dbf``
+     - run; the top-level MBAFF tests pass

@@ -338,7 +338,10 @@ average is above the target, and a run that does not complete fails because
 its figures cannot be measured. The throughput set is ``perf-large-qp22`` to
 ``perf-small-qp30``. The CABAC figure of 1.5 bins per cycle cannot be seen at
 the ports and is left to the CABAC unit test. ``perf-qp22-i`` reports the
-cycles per macroblock of QP 22 I pictures beside it.
+cycles per macroblock of QP 22 I pictures beside it. ``perf-cavlc-qp22``
+checks the large build's targets on the QP 22 picture set coded with CAVLC,
+and ``test-cavlc`` reports the CAVLC unit's cycles per coefficient on x264
+streams.
 
 6. Test plan
 ============
@@ -677,6 +680,11 @@ also runs every check of section 3.
        latency
      - later
      - R5, F1, F8, F9, F14
+   * - ``perf-cavlc-qp22``
+     - the QP 22 IBBP picture set of the throughput set coded with CAVLC,
+       against the large build's targets at fixed latency
+     - later
+     - R5, F9, F14
 
 6.4 Corner cases of the requirements
 ------------------------------------
@@ -686,8 +694,7 @@ below. The table also says what the earlier tests left out, which the tests
 of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
 add. MBAFF edges between frame and field pairs, slice boundaries under
 disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-mixed``,
-``sg-mbaff-deblock2`` and the ``mbaff-*`` tests, which fail until MBAFF
-deblocking is built (section 8).
+``sg-mbaff-deblock2`` and the ``mbaff-*`` tests.
 
 .. list-table::
    :header-rows: 1
@@ -803,38 +810,49 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF in ``ids_dbf``
-     - Not built. Mixed frame and field edge filtering is missing, so
-       ``mbaff`` and ``mbaff-small`` stop on the ``ids_dbf`` raster-order
-       assertion. ``ids_mbp`` handles MBAFF P and I slices but flags direct
-       macroblocks of MBAFF B slices as unsupported. ``ids_ipr`` handles
-       MBAFF pairs and matches the reference model's samples before
-       deblocking on MBAFF streams in its unit test (``test-ipr``), but has
-       not run at the top level beyond that assertion.
-       The 12 ``mbaff-*`` tests and the four ``sg-mbaff-*`` tests of the
-       full set stop on the same assertion in their first picture.
+   * - ``slices``
+     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
+       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
+       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
+       the order fault in ``ids_cavlc`` depends on downstream timing. It is
+       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
        600 and 1,000. Replacement is round robin, with no policy that keeps
        the current column band resident.
    * - CAVLC throughput
-     - 1.65 to 2.5 cycles per coefficient on x264 streams
-       (``test-cavlc``), against an aim of about one.
+     - 1.18 cycles per coefficient at QP 2, 1.30 at QP 18, 1.61 at QP 30 and
+       1.90 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
+       of about one. Each coeff_token, each total_zeros and each header
+       element still takes a cycle of its own, which dominates where blocks
+       carry few coefficients.
    * - Timing closure
      - Only the CABAC arithmetic engine has been synthesized, placed and
-       routed on ASAP7 (``make synth-unit``). No other unit has been timed.
-       Designers expect long paths in the CAVLC level decode, the ITQ shift
-       and saturate stage, the ``ids_ref`` tag compare and allocation, the
-       ``ids_axi`` read arbitration and the ``ids_mbp`` token FIFO fan-out.
+       routed on ASAP7 (``make synth-unit``). ``ids_cavlc_resid`` and
+       ``ids_cavlc_mb`` were synthesized alone and timed after floorplan
+       (``make synth-unit SYN_TARGET=floorplan``) with no negative setup
+       slack at the slow corner. Their longest path is the window to
+       advance length path of the parse stage, 1.28 ns of logic, but the
+       loop it closes through the ``ids_bsr`` window shifter has not been
+       timed, and ``ids_cavlc`` as a whole cannot be read by the flow
+       because its ports are interfaces. No other unit has been timed.
+       Designers expect long paths in the ITQ shift and saturate stage, the
+       ``ids_ref`` tag compare and allocation, the ``ids_axi`` read
+       arbitration and the ``ids_mbp`` token FIFO fan-out.
    * - Mutants
      - The table and runner exist (``make -f Makefile -f
        dv/mutants/mutants.mk mutants``), but the mutation run is not part of
        CI yet. On its first run 22 of the 26 enabled mutants were killed. M06
        and M28 ran into the wall-clock time-out because the ``ids_itq`` test
        has no cycle watchdog on some waits, M18 survived because the
-       ``ids_mbp`` test sends no record past the picture's last macroblock,
+       ``ids_mbp`` test sent no record past the picture's last macroblock,
        and M15 was shown equivalent by an eqy proof that is not committed.
+       The ``ids_mbp`` test now sends such a record, and M18 is killed by
+       ``test-mbp`` (``dv/mutants/run.sh M18``).
+       M09 and M21 left the table when ``ids_dbf`` was restructured for MBAFF,
+       because their lines are gone, so ``ids_dbf`` has no mutant until a
+       later draw adds rows.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
@@ -847,10 +865,9 @@ Each line gives the reason.
        ``ids_bsr`` unit test and the model check pass on the same case, so
        the cause lies behind the bit window. Outside CI (full set).
    * - ``sg-listmod-spatial``
-     - The ``ids_cavlc`` checker assertion at line 112 of
-       ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
-       modify their lists differently. Not yet analysed. Outside CI (full
-       set).
+     - The ``ids_cavlc`` checker assertion ``a_mb_order`` fires in picture
+       2, a B picture whose slices modify their lists differently. Not yet
+       analysed. Outside CI (full set).
    * - Uncovered macroblocks and SLICE_COUNT
      - The block conceals macroblocks that no slice covered, as the model
        does, but reports no error class for them, so a picture that lost a
@@ -864,10 +881,9 @@ Each line gives the reason.
        macroblock for want of a reference, which the specification counts
        as a closed slice.
    * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
-     - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
-       ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
-       is moved past the picture end or repeated, as in
-       ``sg-listmod-spatial``. Not yet analysed.
+     - The ``ids_cavlc`` checker assertion ``a_mb_order`` fires in picture
+       2, a B picture whose last slice is moved past the picture end or
+       repeated, as in ``sg-listmod-spatial``. Not yet analysed.
    * - ``dmg-cabac-*``, ``sg-cabac-slice-drop``
      - The block hangs, with nothing outstanding on the AXI port, in a CABAC
        picture after a lost last slice of a B picture, a repeated slice, a

@@ -937,8 +937,9 @@ Each line gives the reason.
 ``make formal`` runs SymbiYosys on the places where the block has ordering
 and ownership rules. Each proof drives one module at its ports from a proof
 harness in ``dv/formal``, so a change inside the module leaves the harness
-valid. The harness assumes only what the module's neighbours guarantee. A
-failed, undecided or timed-out task fails the target. Yosys reads immediate
+valid. The harness assumes only what the module's neighbours guarantee.
+Each task has a time-out of 900 seconds, and a failed, undecided or
+timed-out task fails the target. Yosys reads immediate
 assertions only, so each property is also written as a concurrent assertion
 in the module's bound checker, which Verilator runs in the unit test and in
 every top-level test.

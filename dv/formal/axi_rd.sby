@@ -18,6 +18,7 @@ routing: mode prove
 progress: mode prove
 limit: mode bmc
 limit: depth 12
+timeout 900
 
 [engines]
 ownership: abc pdr

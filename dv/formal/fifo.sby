@@ -9,6 +9,7 @@ depth4
 
 [options]
 mode prove
+timeout 900
 
 [engines]
 abc pdr

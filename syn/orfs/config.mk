@@ -1,12 +1,15 @@
 # ============================================================================
 # config.mk : OpenROAD flow settings for one block on ASAP7
 # ============================================================================
-# DESIGN_NAME, VERILOG_FILES and DESIGN_TAG come from the calling Makefile.
+# DESIGN_NAME, VERILOG_FILES, VERILOG_TOP_PARAMS and DESIGN_TAG come from the
+# calling Makefile.
 
 export PLATFORM              = asap7
 export SDC_FILE              = $(IDS_SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_SLANG_ARGS      = --allow-toplevel-iface-ports
+export VERILOG_DEFINES       = -D IDS_ASAP7_MACROS
 export SYNTH_ARGS            = -noabc
 export SYNTH_HIERARCHICAL    = 0
 export ADDER_MAP_FILE        =
@@ -21,3 +24,15 @@ export PLACE_DENSITY         = 0.55
 export MACRO_PLACE_HALO      = 2 2
 export GDS_ALLOW_EMPTY       = fake.*
 export SKIP_LAST_GASP        = 1
+
+# ----------------------------------------------------------------------------
+# Macros the RAM wrappers can choose
+# ----------------------------------------------------------------------------
+IDS_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+             fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram7_64x21 \
+             fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram_256x64 fakeram_256x128 \
+             fakeram7_256x256 fakeram_512x8 fakeram7_2048x39
+
+export ADDITIONAL_LEFS       = $(foreach m,$(IDS_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS       = $(foreach m,$(IDS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

@@ -1,0 +1,69 @@
+# ============================================================================
+# sta.tcl : OpenSTA setup timing and cell figures of one unit
+# ============================================================================
+
+set report_dir $::env(REPORT_DIR)
+
+suppress_msg 1212
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+foreach netlist $::env(NETLIST) {
+  read_verilog $netlist
+}
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+
+# Cells by type
+set counts [dict create]
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
+  dict incr counts [get_property $cell ref_name]
+}
+set cells 0
+set cell_area 0.0
+set macros 0
+set macro_area 0.0
+set blackboxes {}
+set fh [open $report_dir/macros.txt w]
+foreach {ref count} $counts {
+  set lib_cell [lindex [get_lib_cells -quiet */$ref] 0]
+  if {$lib_cell eq ""} {
+    lappend blackboxes $ref
+    continue
+  }
+  set area [get_property $lib_cell area]
+  if {[string match fake* $ref]} {
+    incr macros $count
+    set macro_area [expr {$macro_area + $count * $area}]
+    puts $fh "$ref $count"
+  } else {
+    incr cells $count
+    set cell_area [expr {$cell_area + $count * $area}]
+  }
+}
+close $fh
+set flops 0
+foreach cell [all_registers -cells] {
+  if {![string match fake* [get_property $cell ref_name]]} {
+    incr flops
+  }
+}
+
+# Summary figures
+set fh [open $report_dir/figures.txt w]
+puts $fh "cells $cells"
+puts $fh "flops $flops"
+puts $fh [format "cell_area %.1f" $cell_area]
+puts $fh "macros $macros"
+puts $fh [format "macro_area %.1f" $macro_area]
+puts $fh [format "wns %.1f" [worst_slack -max]]
+puts $fh [format "tns %.1f" [total_negative_slack -max]]
+puts $fh "violations [sta::endpoint_violation_count max]"
+puts $fh "blackboxes [llength $blackboxes] [join [lsort $blackboxes] ,]"
+close $fh
+
+# Worst paths
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -format summary > $report_dir/paths.txt
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $report_dir/paths_full.txt

@@ -93,3 +93,21 @@ synth:
 	@SYN_DIR=$(SYN_DIR) BUILDS="$(BUILDS)" UNITS="$(SYN_ALL_UNITS)" \
 	  bash syn/summary.sh | tee $(SYN_DIR)/summary.txt; \
 	  exit $${PIPESTATUS[0]}
+
+# ----------------------------------------------------------------------------
+# Macro path in lint and simulation
+# ----------------------------------------------------------------------------
+# The RAM wrappers select the macro composition when IDS_ASAP7_MACROS is
+# defined. These runs use the project's own macro models (syn/ids_ram_macros.v).
+SYN_MACRO_F := syn/macros.f
+
+.PHONY: lint-macros test-top-macros
+lint: lint-macros
+
+lint-macros:
+	@echo "macro path:"
+	@$(MAKE) --no-print-directory lint-verilator lint-slang RTL_F=$(SYN_MACRO_F)
+
+test-top-macros:
+	@$(MAKE) --no-print-directory test-top RTL_F=$(SYN_MACRO_F) \
+	  HARNESS_DIR=$(BUILD)/harness-macros

@@ -13,6 +13,10 @@ export VERILOG_DEFINES       = -D IDS_ASAP7_MACROS
 export SYNTH_ARGS            = -noabc
 export SYNTH_HIERARCHICAL    = 0
 export ADDER_MAP_FILE        =
+# ABC's area script maps a unit in minutes. The speed script needed over an
+# hour for the largest units, and its netlists are faster, so timing from the
+# area script is the pessimistic one.
+export ABC_AREA              = 1
 
 export CORNER                = WC
 export CORNERS               = WC BC

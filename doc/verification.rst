@@ -19,7 +19,11 @@ Nothing the encoder produces is committed. Inputs the project writes itself
 (the custom scaling matrix file) are kept in ``dv/tests/cases``. The full set
 also decodes the project-made streams of the stream generator, with the golden
 output that the generator's own check produced: ffmpeg's decode for conforming
-streams and the reference model's decode for damaged ones.
+streams and the reference model's decode for damaged ones. That check runs
+ffmpeg with ``-cpuflags 0``, because ffmpeg's SIMD code for explicit
+bi-prediction with a weight denominator of 7 gives other samples than its C
+code in MBAFF B slices (first seen in a B_Bi_Bi_16x8 frame macroblock of the
+``sg-mbaff-weighted`` stream), while the model matches the C code.
 
 The parts of the testbench are listed below.
 
@@ -49,6 +53,9 @@ The parts of the testbench are listed below.
      - rejection, descriptor errors, hardware and soft reset runs
    * - ``dv/harness/ids_host_registers.cpp``
      - APB register rules and queue refusals
+   * - ``dv/harness/ids_host_damage.cpp``
+     - status records and error counters of damaged streams against the
+       reference model's picture status
    * - ``dv/tests/run_top.sh``
      - stream and golden generation, parallel runs, verdicts
    * - ``dv/tests/top_tests.txt``
@@ -147,6 +154,18 @@ unwritten word fails.
      - not zero
    * - reserved words
      - zero
+
+A damaged stream (``--allow-errors``) may set ERROR, ERR_FLAGS, SLICE_COUNT
+and CONCEALED. With ``--model-status`` they are compared with the reference
+model's status of each picture, which the stream generator's check writes
+next to the expected frames. The model's error flags are mapped to the error
+classes of the Interface Specification, section 10.1, with uncovered
+macroblocks reported as MB_COUNT. SLICE_COUNT counts the slices the model
+decoded, dropped slices not included, and CONCEALED the macroblocks it
+concealed. At the end of the run every ERR_COUNTc of a class that no picture
+reported must read zero, and every other one at least the number of pictures
+that reported it, because the specification counts one event per report of
+each unit.
 
 At the end of a run PIC_COUNT, MB_COUNT and every ERR_COUNT are compared with
 the testbench's counts, STATUS must read idle and empty, QUEUE_HEAD must equal
@@ -522,16 +541,119 @@ also runs every check of section 3.
        explicit bi-prediction weights, QP 51, against ffmpeg
      - full
      - R1, F2, S3, S4, corner cases
+   * - ``sg-pcm-cabac-large``
+     - I_PCM in I and P slices under CABAC with engine re-initialization on
+       the large build (two bins per cycle), against ffmpeg
+     - full
+     - R1, corner cases
+   * - ``sg-far-mv-cavlc``, ``sg-far-mv-cabac`` and their ``-small`` variants
+     - motion vectors up to 670 samples left and right of and 230 samples
+       above and below an 80x64 picture, in eight directions, with quarter
+       sample fractions in both components, so that luma and chroma
+       interpolation read clamped samples only. Inter macroblocks sit among
+       intra ones, so every vector is the coded mvd. CAVLC uses every
+       partition size and two references, CABAC 16x16 partitions. Both
+       builds, against ffmpeg
+     - full
+     - corner cases, Inv3
+   * - ``sg-direct-poc0``, ``sg-direct-poc0-small``
+     - B pictures of B_Skip only under temporal direct and
+       weighted_bipred_idc 2, with co-located P macroblocks that are intra
+       (Intra 16x16 and I_PCM) or refer to a long-term IDR picture or to
+       short-term pictures. POC type 0 distances of up to 600 clip tb and td
+       at 127 and -128 and give DistScaleFactor of 1023 and -1024, whose
+       implicit weights fall back to 32 and 32, long-term pairs take the
+       default weights, and one list 1 is modified. Against ffmpeg
+     - full
+     - R1, corner cases
+   * - ``sg-direct-poc1``
+     - 37 pictures with POC type 1 (a three-entry cycle table,
+       offset_for_non_ref_pic -5, offset_for_top_to_bottom_field -1), a
+       frame_num wrap, MMCO 4 raising and later lowering
+       MaxLongTermFrameIdx so that a long-term picture is dropped, MMCO 1 and
+       3, and MMCO 2 dropping the long-term IDR picture, with temporal
+       direct B pictures whose distances depend on the POC. Against ffmpeg
+     - full
+     - R1, corner cases
+   * - ``sg-cabac-slice-drop``
+     - the x264 CABAC source of the damaged streams with one change: the
+       last slice of the second IDR picture starts at macroblock 20, inside
+       the slice before it, so it must be dropped and its macroblocks
+       concealed. Against the model, status record included
+     - full
+     - R6
+   * - ``dmg-cavlc-10`` to ``dmg-cavlc-32``, ``dmg-cabac-15`` to
+       ``dmg-cabac-37`` (8 tests), ``dmg-cabac-flip``, ``dmg-cabac-trunc``
+     - x264 IBBP streams of 128x96 with three slices per picture and an IDR
+       every four pictures, damaged by ``ids_streamgen damage SEED`` in
+       pictures 1 and later: bit flips in slice data, truncation at a random
+       byte, a dropped or repeated slice, a wrong first_mb_in_slice and a
+       slice moved so that it runs past the picture. The seeds give each
+       entropy mode every kind, and flips and truncation in I, P and B
+       slices. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` apply one kind
+       only, to the last slices of B, P and I pictures. Frames against the
+       model, status records and error counters against the model's
+       picture status, both builds
+     - full
+     - R6, corner cases
    * - ``sg-trunc-residual`` to ``sg-no-reference`` (17 tests)
      - the project-made damaged streams (truncation in residual and mvd data,
        macroblock overrun, CABAC termination, corrupt slices, saturation at
        QP 51, missing references, slice order, concealment with
        disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
-       reference model's decode: error flags and concealment are allowed,
-       the frames must match, the block must not hang and must write only
-       inside its buffers
+       reference model's decode: the frames must match, the block must not
+       hang and must write only inside its buffers. All but
+       ``sg-slice-order`` and ``sg-no-reference`` also compare each status
+       record and the error counters with the model's status
      - full
      - R6, F4, F5, S1
+   * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (12 tests)
+     - x264 MBAFF streams of rotating content woven into interlaced frames,
+       so that field and frame pairs mix: CABAC and CAVLC, I, P and B
+       pictures, spatial and temporal direct, implicit weights, 8x8
+       transform on and off, constrained intra, three slices with deblocking
+       offsets, widths 64 to 3840 (large) and 256 (small).
+       ``mbaff-colocated-rows`` and ``mbaff-colocated-spatial`` are B
+       streams with 8x4 and 4x8 partitions in field and frame macroblocks of
+       the co-located P pictures under direct_8x8_inference, for temporal
+       and spatial direct. ``mbaff-dbf-parity`` is a P stream whose field
+       macroblocks use field reference indices up to 7. The model matches
+       ffmpeg on each (``make model-check``). libx264 refuses weighted P
+       prediction with interlaced coding, so explicit weights are left to
+       ``sg-mbaff-weighted``
+     - full
+     - R1, F12, F13, corner cases
+   * - ``sg-mbaff-mixed``, ``sg-mbaff-mixed-small``
+     - a project-written CAVLC MBAFF stream of 6x3 pairs and five pictures
+       whose frame and field pairs alternate in a checkerboard that moves
+       from picture to picture, so that every pair edge joins a frame pair
+       and a field pair (frame over field, field over frame, side by side).
+       Every macroblock is I_PCM or P_L0_16x16 with field or frame reference
+       indices, so intra and inter macroblocks meet on both sides of mixed
+       edges. Four slices start mid-row with disable_deblocking_filter_idc
+       2, 0, 2 and 1, so the third slice meets pairs of the other kind on
+       its left and top slice edges under idc 2. Both builds, against
+       ffmpeg
+     - full
+     - R1, corner cases
+   * - ``sg-mbaff-weighted``
+     - an x264 MBAFF CABAC IBBP stream rewritten to weighted_pred_flag 1
+       and weighted_bipred_idc 1 with explicit weights in every P and B
+       slice (denominators 6 and 5, 5 and 4, 7 and 7, 0 and 1), small
+       build, against ffmpeg
+     - full
+     - R1
+   * - ``sg-mbaff-deblock2``
+     - an x264 MBAFF CABAC IBBP stream of four slices per picture whose
+       slices are all rewritten to disable_deblocking_filter_idc 2, against
+       ffmpeg. In its eight pictures 69 top edges between a frame pair
+       and a field pair lie on a slice boundary, with inter and intra pairs
+       on both sides, and 87 left and top mixed edges lie inside
+       slices, some with an intra pair beside an inter pair. No left mixed
+       edge falls on a slice boundary, and the content is libx264's choice,
+       not a controlled pattern
+     - full
+     - R1, corner cases
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
      - CABAC I and P pictures
      - later
@@ -556,15 +678,53 @@ also runs every check of section 3.
      - later
      - R5, F1, F8, F9, F14
 
-6.4 Not covered
+6.4 Corner cases of the requirements
+------------------------------------
+
+The corner cases that the requirements name are covered by the tests listed
+below. The table also says what the earlier tests left out, which the tests
+of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
+add. MBAFF edges between frame and field pairs, slice boundaries under
+disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-mixed``,
+``sg-mbaff-deblock2`` and the ``mbaff-*`` tests, which fail until MBAFF
+deblocking is built (section 8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Corner case
+     - Tests
+   * - Motion vectors far outside the picture
+     - ``sg-far-mv-*`` on both builds, in both entropy modes. Before them
+       only ``motion-edge`` reached past the edge, by about 24 samples, and
+       the ``ids_ref`` unit test.
+   * - Temporal direct with an intra or long-term co-located block
+     - ``sg-direct-poc0`` and ``sg-direct-poc1`` by construction. In
+       ``sg-mmco3-temporal`` MMCO 3 makes the picture that the co-located P
+       picture referred to long-term before the B picture, and its check
+       confirms a long-term list 0 entry and B_Skip macroblocks, but not the
+       co-located references. ``bframes-temporal`` and the x264 temporal
+       streams hold intra co-located blocks only where libx264 chose them.
+   * - Implicit weights at the limits of the POC distance
+     - ``sg-direct-poc0``, for direct blocks only, because the generator
+       writes no B macroblock other than B_Skip. ``weightb-implicit`` covers
+       small distances only.
+   * - I_PCM under CABAC with engine re-initialization
+     - ``sg-pcm-cabac`` (small build) and ``sg-pcm-cabac-large``, in I and
+       P slices.
+   * - POC type 1, MMCO 2 and 4
+     - ``sg-direct-poc1``. ``sg-ltref-cavlc`` and ``sg-ltref-cabac`` already
+       sent MMCO 2, and MMCO 4 with a limit that dropped no picture.
+
+6.5 Not covered
 ---------------
 
-The following are not covered by the top-level tests yet. libx264 keeps motion
-vectors within about 24 pixels of the picture edge, so vectors far outside the
-picture need a project-written stream. POC type 1 and MMCO 2 and 4 have no
-stream. The co-located motion records are checked for coverage only, not for
-content. The project-made streams run only in the full set, because they come
-from the stream generator's own target.
+The following are not covered by the top-level tests yet. The co-located
+motion records are checked for coverage only, not for content. Explicit B
+macroblocks with implicit weights at clipped POC distances have no stream.
+The project-made streams run only in the full set, because they come from the
+stream generator's own target.
 
 7. Cover points
 ===============
@@ -613,6 +773,9 @@ the runner checks against is ``dv/tests/cover_points.txt``.
      - a picture with a write error response reported it as specified
    * - ``damaged_picture_flagged``
      - a picture of a damaged stream completed with an error flag
+   * - ``damaged_picture_concealed``
+     - a picture of a damaged stream matched the model's status with
+       concealed macroblocks
 
 8. Known issues
 ===============
@@ -640,11 +803,16 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF in ``ids_ipr`` and ``ids_dbf``
-     - Not built. Pair-aware intra neighbours and mixed frame and field edge
-       filtering are missing, so ``mbaff`` and ``mbaff-small`` stop on the
-       ``ids_dbf`` raster-order assertion. ``ids_mbp`` handles MBAFF P and I
-       slices but flags direct macroblocks of MBAFF B slices as unsupported.
+   * - MBAFF in ``ids_dbf``
+     - Not built. Mixed frame and field edge filtering is missing, so
+       ``mbaff`` and ``mbaff-small`` stop on the ``ids_dbf`` raster-order
+       assertion. ``ids_mbp`` handles MBAFF I, P and B slices, direct
+       prediction included, and passes ``test-mbp`` on them. ``ids_ipr``
+       handles MBAFF pairs and matches the reference model's samples before
+       deblocking on MBAFF streams in its unit test (``test-ipr``), but has
+       not run at the top level beyond that assertion.
+       The 12 ``mbaff-*`` tests and the four ``sg-mbaff-*`` tests of the
+       full set stop on the same assertion in their first picture.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -665,18 +833,16 @@ Each line gives the reason.
        CI yet. On its first run 22 of the 26 enabled mutants were killed. M06
        and M28 ran into the wall-clock time-out because the ``ids_itq`` test
        has no cycle watchdog on some waits, M18 survived because the
-       ``ids_mbp`` test sends no record past the picture's last macroblock,
+       ``ids_mbp`` test sent no record past the picture's last macroblock,
        and M15 was shown equivalent by an eqy proof that is not committed.
+       The ``ids_mbp`` test now sends such a record, and M18 is killed by
+       ``test-mbp`` (``dv/mutants/run.sh M18``).
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - Far motion vectors
-     - libx264 keeps motion vectors within about 24 pixels of the picture,
-       so vectors far outside the picture are covered by the ``ids_ref``
-       unit test only.
    * - ``sg-cabac-zero-words``
      - The block hangs in the first B picture of this CABAC stream with two
        slices and cabac_zero_words, after three pictures that match. The
@@ -687,7 +853,48 @@ Each line gives the reason.
        ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
        modify their lists differently. Not yet analysed. Outside CI (full
        set).
+   * - Uncovered macroblocks and SLICE_COUNT
+     - The block conceals macroblocks that no slice covered, as the model
+       does, but reports no error class for them, so a picture that lost a
+       slice has RESULT without ERROR, and it counts dropped slices in
+       SLICE_COUNT. The Interface Specification, section 10, asks for
+       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10`` and
+       ``dmg-cavlc-29`` fail for these reasons alone. Their frames match.
+       ``sg-slice-order`` and ``sg-no-reference`` run without the model
+       status for the same reason. In ``sg-no-reference`` the block also
+       leaves out of SLICE_COUNT the P slice that it closes at its first
+       macroblock for want of a reference, which the specification counts
+       as a closed slice.
+   * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
+     - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
+       ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
+       is moved past the picture end or repeated, as in
+       ``sg-listmod-spatial``. Not yet analysed.
+   * - ``dmg-cabac-*``, ``sg-cabac-slice-drop``
+     - The block hangs, with nothing outstanding on the AXI port, in a CABAC
+       picture after a lost last slice of a B picture, a repeated slice, a
+       flipped bit and a wrong first_mb_in_slice. Three of the four seeded
+       tests and ``sg-cabac-slice-drop`` drop a slice, which the entropy
+       decoder must not parse (Idstein-AVCD Decoder Architecture, section
+       7). A dropped CABAC slice is also flagged as SYNTAX or CABAC_TERM
+       besides SLICE_DROP. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` hang
+       in picture 6, an undamaged B picture, after damaged B pictures 2 and
+       3, which points to state left over from a closed CABAC slice, and
+       ``dmg-cabac-flip`` reports one concealed macroblock more than the
+       model in picture 2. Not yet analysed.
+   * - ``sg-direct-poc1``
+     - In every picture of this POC type 1 stream the block issues a
+       one-beat read on byte stream ID 0x04 outside the picture's stream.
+       The address repeats with the ring entry, which fits the POC cycle
+       table at PARAM_ADDR + 0x200 read on a stream ID instead of IDs 0x00
+       to 0x03 (Interface Specification, section 8.2). The frames match.
    * - Constrained intra in MBAFF
-     - One x264 MBAFF stream with constrained intra prediction uses a
-       left-dependent mode beside a mixed intra and inter field pair. ffmpeg
-       flags it and conceals, so the stream is left out of the model check.
+     - Under constrained intra prediction x264 uses left-dependent intra
+       modes beside an MBAFF pair of one intra and one inter macroblock,
+       which the standard forbids. ffmpeg flags such a macroblock and
+       conceals, so no such stream is in the model check or the top-level
+       sets. The block decodes it as the interface specification gives
+       (section 10.2), with 128 in place of the unavailable samples and no
+       error flag, and the model does the same. ``test-ipr`` runs one such
+       stream (``mbaff_constrained_left``) against the model. Neither the
+       block nor the model detects the violation.

@@ -466,8 +466,9 @@ returns the old word.
 
 The arrays of both builds are listed below. Count is the number of instances of
 the same shape, Bits the size of one instance and Macros the macro total of all
-of them. The figures follow from the wrapper's rule and are confirmed by the
-macro counts of ``make synth``.
+of them. The counts follow from the wrapper's rule. In the large build the
+synthesized ``ids_mbp``, ``ids_itq``, ``ids_ref`` and ``ids_dbf`` hold exactly
+these macros (``make synth``).
 
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
 Build  Unit     Instance                                       Count  Depth  Width  Bits     Macro               Macros
@@ -475,26 +476,28 @@ Build  Unit     Instance                                       Count  Depth  Wid
 large  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    flip-flops          --
 large  ids_mbp  ``u_nbctx.u_line``                             1      256    370    94,720   fakeregfile_128x64  12
 large  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      256    646    165,376  fakeregfile_128x64  22
+large  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
 large  ids_mbp  ``u_colr.u_ram``                               1      64     128    8,192    fakeregfile_64x64   2
 large  ids_itq  ``u_buf.u_ram``                                1      108    256    27,648   fakeregfile_128x64  4
 large  ids_ref  ``u_tag.g_tag_ram[b].u_tag_ram``               8      16     96     1,536    flip-flops          --
 large  ids_ref  ``u_data.u_queue.u_ram``                       1      128    61     7,808    fakeregfile_128x64  1
 large  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     128    128    16,384   fakeregfile_128x64  32
 large  ids_mci  ``u_wgt.g_list[l].u_table``                    2      32     116    3,712    flip-flops          --
-large  ids_ipr  ``u_line``                                     1      512    256    131,072  fakeregfile_128x64  16
+large  ids_ipr  ``u_line``                                     1      256    512    131,072  fakeregfile_128x64  16
 large  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
 large  ids_dbf  ``u_line``                                     1      256    1079   276,224  fakeregfile_128x64  34
 large  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6
 small  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    flip-flops          --
 small  ids_mbp  ``u_nbctx.u_line``                             1      16     370    5,920    fakeregfile_32x46   9
 small  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      16     646    10,336   fakeregfile_32x46   15
+small  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
 small  ids_mbp  ``u_colr.u_ram``                               1      16     128    2,048    flip-flops          --
 small  ids_itq  ``u_buf.u_ram``                                1      108    256    27,648   fakeregfile_128x64  4
 small  ids_ref  ``u_tag.g_tag_ram[b].u_tag_ram``               8      4      96     384      flip-flops          --
 small  ids_ref  ``u_data.u_queue.u_ram``                       1      32     53     1,696    flip-flops          --
 small  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     32     128    4,096    flip-flops          --
 small  ids_mci  ``u_wgt.g_list[l].u_table``                    2      32     116    3,712    flip-flops          --
-small  ids_ipr  ``u_line``                                     1      32     256    8,192    fakeregfile_32x46   6
+small  ids_ipr  ``u_line``                                     1      16     512    8,192    fakeregfile_32x46   12
 small  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
 small  ids_dbf  ``u_line``                                     1      16     1079   17,264   fakeregfile_32x46   24
 small  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6

@@ -822,11 +822,15 @@ Each line gives the reason.
      - 1.65 to 2.5 cycles per coefficient on x264 streams
        (``test-cavlc``), against an aim of about one.
    * - Timing closure
-     - Only the CABAC arithmetic engine has been synthesized, placed and
-       routed on ASAP7 (``make synth-unit``). No other unit has been timed.
-       Designers expect long paths in the CAVLC level decode, the ITQ shift
-       and saturate stage, the ``ids_ref`` tag compare and allocation, the
-       ``ids_axi`` read arbitration and the ``ids_mbp`` token FIFO fan-out.
+     - ``make synth`` times the large build's whole design at 3.0 ns (slow
+       corner, before placement) with a worst slack of -192.3 ps. Its 148
+       failing endpoints all lie on the loop from ``ids_cavlc``
+       (``u_mb.u_blkseq.phase[0]``) through ``ids_ent_mux`` to the
+       ``ids_bsr`` bit window, and the ``ids_cavlc`` unit run misses its port
+       budgets by up to 642.2 ps. ``ids_axi`` does not synthesize, so its paths
+       are not timed. The small build has been synthesized unit by unit in
+       part only. Placement and routing have been run for the CABAC
+       arithmetic engine alone (``make synth-unit``).
    * - Mutants
      - The table and runner exist (``make -f Makefile -f
        dv/mutants/mutants.mk mutants``), but the mutation run is not part of

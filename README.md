@@ -64,7 +64,7 @@ says otherwise.
 
 Not built yet: the row spill engine of the small build (which therefore
 decodes pictures up to 256 pixels wide), MBAFF in deblocking, and timing
-closure beyond the CABAC arithmetic engine. Intra prediction handles MBAFF
+closure of the CAVLC decoder's loop to the bit window. Intra prediction handles MBAFF
 pairs against the reference model in its unit test but has not yet run in an
 MBAFF picture at the top level. The full list is in `doc/verification.rst`,
 section 8.
@@ -81,6 +81,7 @@ throughput set (x264, 640x368, IBBP, CABAC, 920 macroblocks a picture).
 | Reference bytes per inter macroblock, large build, QP 22 / 26 / 30 | at most 1,000 | 729.5 / 727.1 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.83 | `make test-cabac` |
 | Cycles per macroblock, small build | at most 600 | not measured (row spill engine not built) | `perf-small-qp*` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
 
 The tests below pass on this revision.
@@ -105,7 +106,7 @@ The tests below pass on this revision.
 | `dv/tests/` | unit tests, top-level test list, project-written cases, known issues |
 | `dv/streamgen/` | generator of project-written streams |
 | `doc/` | datasheet: interface, architecture, verification, design review |
-| `syn/` | elaboration checks and the ASAP7 block flow settings |
+| `syn/` | elaboration checks, ASAP7 flow settings and constraints, synthesis and timing scripts, RAM macro models |
 
 ## Running the checks
 

@@ -12,9 +12,9 @@ reads the SystemVerilog through the slang frontend with ``IDS_ASAP7_MACROS``
 defined, flattens the unit and maps it with ABC onto the RVT standard cells of
 the slow corner. The configuration and the SDC are those of ``syn/orfs``, so
 the synthesis of ``make synth`` is the first step of the layout flow. ABC runs
-its area script, because the speed script needed over an hour for the largest
-units. Its netlists are the slower of the two, so the slack figures below are
-pessimistic in that respect.
+its area script to shorten the run time of the large flattened units. Its
+netlists are slower than those of the speed script, so the slack figures below
+are pessimistic in that respect.
 
 The unit netlists are timed with OpenSTA at the slow corner. The clock is ideal
 and the nets carry only pin loads, because nothing is placed yet. A second
@@ -98,9 +98,106 @@ harnesses built with it.
 3. Results
 ==========
 
-@RESULTS@
+The figures below come from the unit runs and the whole-design run of
+``make synth``. Cell counts and areas exclude the macros, which are counted
+separately with their liberty area. WNS is the worst setup slack, TNS the total
+negative slack, and the last column counts endpoints with negative slack. The
+``ids_top`` row is the whole-design run, whose cells include every synthesized
+unit. The RTL was that of this revision except ``ids_ipr`` and ``ids_mbp``,
+which were synthesized before their MBAFF changes and have not been run since.
 
-4. Make targets
+The large build is listed below. ``ids_axi`` has no netlist (section 4), so it
+is a blackbox in the whole-design run, and its own paths and those through it
+are not timed.
+
+===========  ============  =======  =========  ======  ==========  ====  =======  =========
+Unit         Cells         Flops    Cell area  Macros  Macro area  WNS   TNS      Failing
+                                    (um2)              (um2)       (ps)  (ps)     endpoints
+===========  ============  =======  =========  ======  ==========  ====  =======  =========
+ids_cmd      62,516        13,231   9,401      0       0           1647  0        0
+ids_bsr      71,374        10,371   9,497      0       0           1236  0        0
+ids_cavlc    27,480        4,007    3,708      0       0           -642  -199687  1930
+ids_cabac    112,431       10,640   13,293     0       0           124   0        0
+ids_mbp      not run
+ids_itq      171,516       11,181   19,693     4       1,101       1106  0        0
+ids_ref      213,746       22,671   26,817     33      9,081       692   0        0
+ids_mci      253,785       26,820   32,024     0       0           1302  0        0
+ids_ipr      58,185        5,624    7,191      16      4,403       1292  0        0
+ids_dbf      97,627        12,754   12,596     36      9,815       1084  0        0
+ids_axi      synth-failed
+ids_ent_mux  7,253         0        668        0       0           1566  0        0
+ids_top      1,235,850     139,315  155,643    117     32,014      -192  -24049   148
+===========  ============  =======  =========  ======  ==========  ====  =======  =========
+
+The small build is listed below. Its unit runs were not all complete, so its
+whole design has not been timed. A unit marked "not run" has no figures.
+
+===========  =======  ======  =========  ======  ==========  ====  ====  =========
+Unit         Cells    Flops   Cell area  Macros  Macro area  WNS   TNS   Failing
+                              (um2)              (um2)       (ps)  (ps)  endpoints
+===========  =======  ======  =========  ======  ==========  ====  ====  =========
+ids_cmd      60,567   13,231  9,236      0       0           1630  0     0
+ids_bsr      not run
+ids_cavlc    not run
+ids_cabac    92,004   10,092  11,118     0       0           460   0     0
+ids_mbp      not run
+ids_itq      126,098  10,931  15,038     4       1,101       1030  0     0
+ids_ref      not run
+ids_mci      160,649  24,070  21,514     0       0           1313  0     0
+ids_ipr      not run
+ids_dbf      not run
+ids_axi      not run
+ids_ent_mux  7,253    0       668        0       0           1566  0     0
+ids_top      not run
+===========  =======  ======  =========  ======  ==========  ====  ====  =========
+
+4. Failing paths
+================
+
+Every path with negative slack in the large build's whole-design run lies on
+the loop from the CAVLC decoder back to the bit window of ``ids_bsr``. The 148
+failing endpoints are the window registers (``buffer_q``, ``fill_q``,
+``dist_q``, ``byte_phase``). The worst paths by start unit are listed below,
+with the number of cells on the path.
+
+=====================================  ================================  ==========  =====
+Startpoint                             Endpoint                          Slack (ps)  Cells
+=====================================  ================================  ==========  =====
+``u_cavlc/u_mb.u_blkseq.phase[0]``     ``u_bsr/u_window.buffer_q[126]``  -192.3      95
+``u_bsr/u_window.buffer_q[65]``        ``u_bsr/u_window.buffer_q[126]``  -154.5      92
+``u_cabac/u_engine.rsp_two``           ``u_bsr/u_window.buffer_q[73]``   134.5       76
+=====================================  ================================  ==========  =====
+
+On the worst path 77 cells lie in ``ids_cavlc``, whose output arrives after
+2.56 ns, 2 in ``ids_ent_mux`` and 16 in ``ids_bsr``. The second path starts at
+the bit window and passes ``ids_cavlc`` in the same way.
+
+In the unit run of ``ids_cavlc`` the same logic fails the port budgets by up to
+642.2 ps (``bits.window[1]`` to ``bits.advance_len[3]``, 75 cells), the worst
+path into a register by 281.3 ps (``bits.window[1]`` to
+``u_resid.place_level_q[167]``, 82 cells) and the worst path from a register to
+a port by 252.0 ps (``u_mb.u_blkseq.phase[0]`` to ``bits.advance_len[3]``, 79
+cells). The worst path between registers of the unit has 237.5 ps of slack. The
+fix belongs in ``ids_cavlc``, which must form the advance length in fewer
+levels or register it.
+
+The CABAC loop passes with 134.5 ps in the whole design, 58 of its cells in
+``ids_cabac``. In the unit run of ``ids_cabac`` the same path, from the
+engine's result register to ``bits.advance``, has 124.1 ps of slack against
+the port budget. It is the first path to watch once wires are placed.
+
+In the large build no path in ``ids_cmd``, ``ids_itq``, ``ids_ref``,
+``ids_mci``, ``ids_ent_mux`` or the CABAC engine misses 3.0 ns, in the unit
+runs or in the whole design.
+
+``ids_axi`` does not synthesize. Its write-back submodule ``u_wb``
+(``ids_axi_wb``) receives the picture interface through the modport whose
+outputs ``axi_err``, ``idle`` and ``wb_done`` are driven by ``ids_axi`` itself.
+With the hierarchy kept, the flow finds the submodule output ``pic.axi_err``
+tied to constants and stops. The write-back submodule needs a modport without
+those outputs.
+
+5. Make targets
 ===============
 
 The targets are listed below. ``lint-macros`` is part of ``make lint``. The
@@ -125,3 +222,15 @@ Target                   Function
 Each unit is built in ``build/syn/<build>/<unit>``, where ``paths_full.txt``
 holds the five worst paths in full. ``JOBS`` sets how many units are
 synthesized at once.
+
+6. Limitations
+==============
+
+The following are not done or not covered.
+
+* Timing is taken before placement, with an ideal clock and pin loads only.
+  Hold and the fast corner are checked by the layout flow only.
+* The whole-design run joins separately synthesized units, with no
+  optimization across unit boundaries.
+* No synthesized netlist has been simulated. ``syn/ids_ram_macros.v`` holds
+  the macro models that a gate-level simulation needs.

@@ -13,9 +13,9 @@ export VERILOG_DEFINES       = -D IDS_ASAP7_MACROS
 export SYNTH_ARGS            = -noabc
 export SYNTH_HIERARCHICAL    = 0
 export ADDER_MAP_FILE        =
-# ABC's area script maps a unit in minutes. The speed script needed over an
-# hour for the largest units, and its netlists are faster, so timing from the
-# area script is the pessimistic one.
+# ABC's area script shortens the run time of the large flattened units. Its
+# netlists are slower than those of the speed script, so timing taken from
+# them is pessimistic.
 export ABC_AREA              = 1
 
 export CORNER                = WC

@@ -103,8 +103,7 @@ The figures below come from the unit runs and the whole-design run of
 separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
-unit. The RTL was that of this revision except ``ids_ipr`` and ``ids_mbp``,
-which were synthesized before their MBAFF changes and have not been run since.
+unit.
 
 The large build is listed below. ``ids_axi`` has no netlist (section 4), so it
 is a blackbox in the whole-design run, and its own paths and those through it
@@ -118,7 +117,7 @@ ids_cmd      62,516        13,231   9,401      0       0           1647  0      
 ids_bsr      71,374        10,371   9,497      0       0           1236  0        0
 ids_cavlc    27,480        4,007    3,708      0       0           -642  -199687  1930
 ids_cabac    112,431       10,640   13,293     0       0           124   0        0
-ids_mbp      not run
+ids_mbp      183,942       24,696   23,566     36      9,815       650   0        0
 ids_itq      171,516       11,181   19,693     4       1,101       1106  0        0
 ids_ref      213,746       22,671   26,817     33      9,081       692   0        0
 ids_mci      253,785       26,820   32,024     0       0           1302  0        0
@@ -126,30 +125,30 @@ ids_ipr      58,185        5,624    7,191      16      4,403       1292  0      
 ids_dbf      97,627        12,754   12,596     36      9,815       1084  0        0
 ids_axi      synth-failed
 ids_ent_mux  7,253         0        668        0       0           1566  0        0
-ids_top      1,235,850     139,315  155,643    117     32,014      -192  -24049   148
+ids_top      1,259,855     141,995  158,454    125     34,215      -192  -24049   148
 ===========  ============  =======  =========  ======  ==========  ====  =======  =========
 
 The small build is listed below. Its unit runs were not all complete, so its
 whole design has not been timed. A unit marked "not run" has no figures.
 
-===========  =======  ======  =========  ======  ==========  ====  ====  =========
-Unit         Cells    Flops   Cell area  Macros  Macro area  WNS   TNS   Failing
-                              (um2)              (um2)       (ps)  (ps)  endpoints
-===========  =======  ======  =========  ======  ==========  ====  ====  =========
-ids_cmd      60,567   13,231  9,236      0       0           1630  0     0
-ids_bsr      not run
-ids_cavlc    not run
-ids_cabac    92,004   10,092  11,118     0       0           460   0     0
+===========  =======  ======  =========  ======  ==========  ====  =======  =========
+Unit         Cells    Flops   Cell area  Macros  Macro area  WNS   TNS      Failing
+                              (um2)              (um2)       (ps)  (ps)     endpoints
+===========  =======  ======  =========  ======  ==========  ====  =======  =========
+ids_cmd      60,567   13,231  9,236      0       0           1630  0        0
+ids_bsr      71,374   10,371  9,497      0       0           1236  0        0
+ids_cavlc    27,480   4,007   3,708      0       0           -642  -199687  1930
+ids_cabac    92,004   10,092  11,118     0       0           460   0        0
 ids_mbp      not run
-ids_itq      126,098  10,931  15,038     4       1,101       1030  0     0
-ids_ref      not run
-ids_mci      160,649  24,070  21,514     0       0           1313  0     0
+ids_itq      126,098  10,931  15,038     4       1,101       1030  0        0
+ids_ref      464,356  78,041  63,237     0       0           1366  0        0
+ids_mci      160,649  24,070  21,514     0       0           1313  0        0
 ids_ipr      not run
 ids_dbf      not run
 ids_axi      not run
-ids_ent_mux  7,253    0       668        0       0           1566  0     0
+ids_ent_mux  7,253    0       668        0       0           1566  0        0
 ids_top      not run
-===========  =======  ======  =========  ======  ==========  ====  ====  =========
+===========  =======  ======  =========  ======  ==========  ====  =======  =========
 
 4. Failing paths
 ================
@@ -188,7 +187,9 @@ the port budget. It is the first path to watch once wires are placed.
 
 In the large build no path in ``ids_cmd``, ``ids_itq``, ``ids_ref``,
 ``ids_mci``, ``ids_ent_mux`` or the CABAC engine misses 3.0 ns, in the unit
-runs or in the whole design.
+runs or in the whole design. In the small build the unit runs of the same
+units pass as well, and the ``ids_cavlc`` unit run fails as in the large
+build.
 
 ``ids_axi`` does not synthesize. Its write-back submodule ``u_wb``
 (``ids_axi_wb``) receives the picture interface through the modport whose

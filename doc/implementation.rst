@@ -204,21 +204,21 @@ those outputs.
 The targets are listed below. ``lint-macros`` is part of ``make lint``. The
 others run outside the per-landing checks.
 
-=======================  ======================================================
-Target                   Function
-=======================  ======================================================
-``make synth``           synthesis of every unit of both builds, OpenSTA of each
-                         unit and of the whole design, summary in
-                         ``build/syn/summary.txt``, nonzero exit on a failed
-                         unit, an incomplete whole-design run or a negative
-                         setup slack
-``make lint-macros``     Verilator and slang on both builds with the macro
-                         composition and models
-``make test-top-macros`` top-level default set on harnesses with the macro
-                         composition and models
-``make synth-unit``      the whole layout flow for one block (``SYN_UNIT``,
-                         ``SYN_FILES``, ``SYN_TARGET``)
-=======================  ======================================================
+=========================  ======================================================
+Target                     Function
+=========================  ======================================================
+``make synth``             synthesis of every unit of both builds, OpenSTA of each
+                           unit and of the whole design, summary in
+                           ``build/syn/summary.txt``, nonzero exit on a failed
+                           unit, an incomplete whole-design run or a negative
+                           setup slack
+``make lint-macros``       Verilator and slang on both builds with the macro
+                           composition and models
+``make test-top-macros``   top-level default set on harnesses with the macro
+                           composition and models
+``make synth-unit``        the whole layout flow for one block (``SYN_UNIT``,
+                           ``SYN_FILES``, ``SYN_TARGET``)
+=========================  ======================================================
 
 Each unit is built in ``build/syn/<build>/<unit>``, where ``paths_full.txt``
 holds the five worst paths in full. ``JOBS`` sets how many units are

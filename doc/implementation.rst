@@ -111,24 +111,24 @@ The large build is listed below. ``ids_axi`` has no netlist (section 4), so it
 is a blackbox in the whole-design run, and its own paths and those through it
 are not timed.
 
-===========  ============  =======  =========  ======  ==========  ====  ======  =========
-Unit         Cells         Flops    Cell area  Macros  Macro area  WNS   TNS     Failing
-                                    (um2)              (um2)       (ps)  (ps)    endpoints
-===========  ============  =======  =========  ======  ==========  ====  ======  =========
-ids_cmd      62,516        13,231   9,401      0       0           1647  0       0
-ids_bsr      71,374        10,371   9,497      0       0           1236  0       0
+===========  ============  =======  =========  ======  ==========  ====  =======  =========
+Unit         Cells         Flops    Cell area  Macros  Macro area  WNS   TNS      Failing
+                                    (um2)              (um2)       (ps)  (ps)     endpoints
+===========  ============  =======  =========  ======  ==========  ====  =======  =========
+ids_cmd      62,516        13,231   9,401      0       0           1647  0        0
+ids_bsr      71,374        10,371   9,497      0       0           1236  0        0
 ids_cavlc    27,480        4,007    3,708      0       0           -642  -199687  1930
-ids_cabac    112,431       10,640   13,293     0       0           124   0       0
-ids_mbp      183,942       24,696   23,566     36      9,815       650   0       0
-ids_itq      171,516       11,181   19,693     4       1,101       1106  0       0
-ids_ref      213,746       22,671   26,817     33      9,081       692   0       0
-ids_mci      253,785       26,820   32,024     0       0           1302  0       0
-ids_ipr      58,185        5,624    7,191      16      4,403       1292  0       0
+ids_cabac    112,431       10,640   13,293     0       0           124   0        0
+ids_mbp      183,942       24,696   23,566     36      9,815       650   0        0
+ids_itq      171,516       11,181   19,693     4       1,101       1106  0        0
+ids_ref      213,746       22,671   26,817     33      9,081       692   0        0
+ids_mci      253,785       26,820   32,024     0       0           1302  0        0
+ids_ipr      58,185        5,624    7,191      16      4,403       1292  0        0
 ids_dbf      97,627        12,754   12,596     36      9,815       1084  0        0
 ids_axi      synth-failed
-ids_ent_mux  7,253         0        668        0       0           1566  0       0
-ids_top      1,259,855     141,995  158,454    125     34,215      -192  -24049  148
-===========  ============  =======  =========  ======  ==========  ====  ======  =========
+ids_ent_mux  7,253         0        668        0       0           1566  0        0
+ids_top      1,259,855     141,995  158,454    125     34,215      -192  -24049   148
+===========  ============  =======  =========  ======  ==========  ====  =======  =========
 
 The small build is listed below. Its unit runs were not all complete, so its
 whole design has not been timed. A unit marked "not run" has no figures.

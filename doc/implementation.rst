@@ -180,7 +180,10 @@ path into a register by 281.3 ps (``bits.window[1]`` to
 a port by 252.0 ps (``u_mb.u_blkseq.phase[0]`` to ``bits.advance_len[3]``, 79
 cells). The worst path between registers of the unit has 237.5 ps of slack. The
 fix belongs in ``ids_cavlc``, which must form the advance length in fewer
-levels or register it.
+levels or register it. A unit run of the CAVLC residual pipeline, which
+replaced that logic, misses the port budgets by 66.8 ps at 5 endpoints
+(``bits.window[59]`` to ``bits.advance_len[0]``). The whole design has not been
+timed with it.
 
 The CABAC loop passes with 134.5 ps in the whole design, 58 of its cells in
 ``ids_cabac``. In the unit run of ``ids_cabac`` the same path, from the

@@ -828,18 +828,16 @@ Each line gives the reason.
        element still takes a cycle of its own, which dominates where blocks
        carry few coefficients.
    * - Timing closure
-     - Only the CABAC arithmetic engine has been synthesized, placed and
-       routed on ASAP7 (``make synth-unit``). ``ids_cavlc_resid`` and
-       ``ids_cavlc_mb`` were synthesized alone and timed after floorplan
-       (``make synth-unit SYN_TARGET=floorplan``) with no negative setup
-       slack at the slow corner. Their longest path is the window to
-       advance length path of the parse stage, 1.28 ns of logic, but the
-       loop it closes through the ``ids_bsr`` window shifter has not been
-       timed, and ``ids_cavlc`` as a whole cannot be read by the flow
-       because its ports are interfaces. No other unit has been timed.
-       Designers expect long paths in the ITQ shift and saturate stage, the
-       ``ids_ref`` tag compare and allocation, the ``ids_axi`` read
-       arbitration and the ``ids_mbp`` token FIFO fan-out.
+     - ``make synth`` times the large build's whole design at 3.0 ns (slow
+       corner, before placement) with a worst slack of -192.3 ps. Its 148
+       failing endpoints all lie on the loop from ``ids_cavlc``
+       (``u_mb.u_blkseq.phase[0]``) through ``ids_ent_mux`` to the
+       ``ids_bsr`` bit window, and the ``ids_cavlc`` unit run misses its port
+       budgets by up to 642.2 ps. These figures predate the CAVLC residual
+       pipeline and the restructured ``ids_dbf``. ``ids_axi`` does not
+       synthesize, so its paths are not timed. The small build has been
+       synthesized unit by unit in part only. Placement and routing have been
+       run for the CABAC arithmetic engine alone (``make synth-unit``).
    * - Mutants
      - The table and runner exist (``make -f Makefile -f
        dv/mutants/mutants.mk mutants``), but the mutation run is not part of

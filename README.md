@@ -64,8 +64,9 @@ says otherwise.
   including edges between frame and field macroblock pairs.
 
 Not built yet: the row spill engine of the small build (which therefore
-decodes pictures up to 256 pixels wide) and timing closure beyond the CABAC
-arithmetic engine. The full list is in `doc/verification.rst`, section 8.
+decodes pictures up to 256 pixels wide) and timing closure of the CAVLC
+decoder's loop to the bit window. The full list is in `doc/verification.rst`,
+section 8.
 
 ## Measured results
 
@@ -81,6 +82,7 @@ throughput set (x264, 640x368, IBBP, CABAC, 920 macroblocks a picture).
 | Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.9 (98.8 / 100.8 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 | about one (design aim) | 1.18 / 1.30 / 1.61 | `make test-cavlc` |
 | Cycles per macroblock, small build | at most 600 | not measured (row spill engine not built) | `perf-small-qp*` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (revision before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
 
 The tests below pass on this revision.
@@ -105,7 +107,7 @@ The tests below pass on this revision.
 | `dv/tests/` | unit tests, top-level test list, project-written cases, known issues |
 | `dv/streamgen/` | generator of project-written streams |
 | `doc/` | datasheet: interface, architecture, verification, design review |
-| `syn/` | elaboration checks and the ASAP7 block flow settings |
+| `syn/` | elaboration checks, ASAP7 flow settings and constraints, synthesis and timing scripts, RAM macro models |
 
 ## Running the checks
 

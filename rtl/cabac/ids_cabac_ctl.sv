@@ -121,7 +121,6 @@ module ids_cabac_ctl
   logic                       stop_read_q;
   nb_ctx_t                    nb_q;
   logic                       fatal;
-  logic                       start_now;
   logic                       hold_top;
   logic                       end_ready;
   logic                       resid_now;
@@ -134,10 +133,10 @@ module ids_cabac_ctl
   assign num_ref_l0_minus1 = hdr_q.num_ref_idx_l0_minus1;
   assign num_ref_l1_minus1 = hdr_q.num_ref_idx_l1_minus1;
   assign mb_addr = addr_q;
-  assign field = start_now ? req_field_q : field_q;
+  assign field = field_q;
   assign top_skipped = top_held_q;
   assign qpd_prev_nz = qpd_prev_q;
-  assign nb_ctx = start_now ? nb.rsp : nb_q;
+  assign nb_ctx = nb_q;
   assign init_model = (hdr_q.slice_type == SLICE_I) ? 2'd0 : hdr_q.cabac_init_idc + 2'd1;
   assign init_qp = hdr_q.slice_qp;
 
@@ -252,10 +251,10 @@ module ids_cabac_ctl
   logic end_ok;
   assign end_ok = bits.avail <= 7'(3'd7 - bits.byte_phase);
 
-  // The macroblock starts in the cycle its neighbour context arrives
-  assign start_now = (state_q == C_NB_WAIT) && nb.rsp_valid &&
-      !(mbaff && !addr_q[0] && (inferred_field != req_field_q));
-  assign mb_start = start_now;
+  // The macroblock starts in the cycle after its neighbour context arrives,
+  // from the registered copy, to keep the input port off the request logic.
+  logic start_q;
+  assign mb_start = start_q;
 
   // A complete macroblock commits its slot and offers its record in one
   // cycle. A skipped top macroblock of an MBAFF pair is held instead.
@@ -339,6 +338,7 @@ module ids_cabac_ctl
       pcm_data_q    <= '0;
       abort_q       <= 1'b0;
       init_start    <= 1'b0;
+      start_q       <= 1'b0;
       resume        <= 1'b0;
       pcm_done      <= 1'b0;
       discard       <= 1'b0;
@@ -347,6 +347,7 @@ module ids_cabac_ctl
       err           <= '0;
     end else begin
       init_start <= 1'b0;
+      start_q    <= 1'b0;
       resume     <= 1'b0;
       pcm_done   <= 1'b0;
       discard    <= 1'b0;
@@ -414,6 +415,7 @@ module ids_cabac_ctl
                 field_q    <= req_field_q;
                 res_used_q <= 1'b0;
                 pcm_mb_q   <= 1'b0;
+                start_q    <= 1'b1;
                 state_q    <= C_MB_RUN;
               end
             end

@@ -627,6 +627,34 @@ module ids_cabac_mb
     return mb_bin((phase == M_IPF) ? 9'd68 : 9'd69);
   endfunction
 
+  // After the second bin of a pair the state is an intra mode bin or
+  // intra_chroma_pred_mode, so a short request function serves it. Only the
+  // phases of the states after each value of bin 1 matter.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic req_t request_ipred(input mstate_t s);
+    req_t          r;
+    mstate_t       s0;
+    mstate_t       s1;
+    logic    [1:0] inc;
+    r = '0;
+    if (ipred_phase(s.phase)) begin
+      r.bin1 = ipred_bin(s.phase);
+      if (!SMALL) begin
+        s0 = step_ipred(s, 1'b0);
+        s1 = step_ipred(s, 1'b1);
+        if (ipred_phase(s0.phase)) r.bin2_if0 = ipred_bin(s0.phase);
+        if (ipred_phase(s1.phase)) r.bin2_if1 = ipred_bin(s1.phase);
+        r.same_if0 = r.bin2_if0.valid && (r.bin2_if0.idx == r.bin1.idx);
+        r.same_if1 = r.bin2_if1.valid && (r.bin2_if1.idx == r.bin1.idx);
+      end
+    end else begin
+      inc    = 2'(nb.mb_a.chroma_mode_nz) + 2'(nb.mb_b.chroma_mode_nz);
+      r.bin1 = mb_bin(9'd64 + 9'(inc));
+    end
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Only the phases of the states after each value of bin 1 matter here
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic req_t request(input mstate_t s, input logic [1:0][3:0] gt0);
@@ -668,7 +696,7 @@ module ids_cabac_mb
           if (part_quads(rec_d.part, s_cur.part) [q]) gt0[s_cur.lst][q] = s_cur.cnt != 6'd0;
         end
       end
-      next[o] = request(s_next[o], gt0);
+      next[o] = two ? request_ipred(s_next[o]) : request(s_bin1[o[0]], gt0);
     end
   end
 

@@ -144,7 +144,7 @@ std::vector<int> sub_blocks(int q, int sp, int s) {
 // Expected macroblock, from the reference model trace
 // ============================================================================
 struct ExpMb {
-    int  addr = 0, kind = 0, model_type = 0;
+    int  addr = 0, kind = 0, model_type = 0, field = 0;
     int  mb_class = 0, mb_type = 0, part = 0, part_pred[4] = {}, sub_part[4] = {};
     int  t8x8 = 0, i16_mode = 0, chroma_mode = 0;
     int  prev_flag[16] = {}, rem[16] = {};
@@ -660,6 +660,8 @@ std::vector<ExpPic> read_trace(const char *path) {
             bins.clear();
             ref0.clear();
             ref1.clear();
+        } else if (tag == "PAIR" && mb) {
+            mb->field = atoi(kv_fields(line)["field"].c_str());
         } else if (tag == "MBS" && mb) {
             auto f = kv_fields(line);
             for (int l = 0; l < 2; ++l) {
@@ -759,71 +761,161 @@ std::vector<ExpPic> read_trace(const char *path) {
 // Neighbour context, as ids_mbp serves it
 // ============================================================================
 struct NbModel {
-    int width = 0;
+    int  width = 0;
+    bool mbaff = false;
     std::map<int, const ExpMb *> done;  // decoded macroblocks of the picture
     std::map<int, int> slice_of;
 
+    const ExpMb *get(int addr, int slice) const {
+        auto it = done.find(addr);
+        if (addr < 0 || it == done.end() || slice_of.at(addr) != slice) return nullptr;
+        return it->second;
+    }
+
+    // Neighbour of luma or chroma location (xN, yN), xN or yN = -1, and the
+    // row yW inside it (clause 6.4.12, Table 6-4 for MBAFF frames)
+    struct Loc {
+        const ExpMb *mb = nullptr;
+        int          yw = 0;
+    };
+    Loc locate(int addr, int slice, bool cur_field, int xn, int yn, int max_h) const {
+        Loc l;
+        if (!mbaff) {
+            int x = addr % width, y = addr / width;
+            if (xn < 0) l.mb = x > 0 ? get(addr - 1, slice) : nullptr;
+            else l.mb = y > 0 ? get(addr - width, slice) : nullptr;
+            l.yw = (yn + max_h) % max_h;
+            return l;
+        }
+        int  p = addr / 2, px = p % width, py = p / width;
+        bool top = !(addr & 1), frame = !cur_field;
+        int  ym = yn;
+        if (xn < 0) {
+            const ExpMb *pa = px > 0 ? get(2 * (p - 1), slice) : nullptr;
+            if (!pa) return l;
+            int  a      = 2 * (p - 1);
+            bool afield = pa->field;
+            int  n      = a;
+            if (frame && top) {
+                if (afield) n = a + (yn % 2), ym = yn >> 1;
+            } else if (frame) {
+                if (!afield) n = a + 1;
+                else n = a + (yn % 2), ym = (yn + max_h) >> 1;
+            } else if (top) {
+                if (!afield) {
+                    if (yn < max_h / 2) ym = yn << 1;
+                    else n = a + 1, ym = (yn << 1) - max_h;
+                }
+            } else {
+                if (!afield) {
+                    if (yn < max_h / 2) ym = (yn << 1) + 1;
+                    else n = a + 1, ym = (yn << 1) + 1 - max_h;
+                } else n = a + 1;
+            }
+            l.mb = get(n, slice);
+        } else {
+            if (frame && !top) {
+                l.mb = get(addr - 1, slice);
+            } else {
+                const ExpMb *pb = py > 0 ? get(2 * (p - width), slice) : nullptr;
+                if (!pb) return l;
+                int b = 2 * (p - width);
+                if (frame || !top) l.mb = get(b + 1, slice);
+                else if (pb->field) l.mb = get(b, slice);
+                else l.mb = get(b + 1, slice), ym = 2 * yn;
+            }
+        }
+        l.yw = (ym + max_h) % max_h;
+        return l;
+    }
+
     template <class W>
-    void fill(W &w, int addr, int slice) const {
+    void fill(W &w, int addr, int slice, bool cur_field) const {
         for (int i = 0; i < (kNbLayout.total() + 31) / 32; ++i) w[i] = 0;
         auto put = [&](const std::string &name, int e, int width, int v) {
             set_bits(w, kNbLayout.offset(name, e, width), width, uint64_t(v));
         };
-        int x = addr % width, y = addr / width;
-        int na = addr - 1, nb = addr - width;
-        auto avail = [&](int n) {
-            auto it = slice_of.find(n);
-            return n >= 0 && it != slice_of.end() && it->second == slice && done.count(n);
+        // Pairs to the left and above
+        if (mbaff) {
+            int p = addr / 2;
+            const ExpMb *pa = (p % width) > 0 ? get(2 * (p - 1), slice) : nullptr;
+            const ExpMb *pb = (p / width) > 0 ? get(2 * (p - width), slice) : nullptr;
+            put("pair_a_avail", 0, 1, pa != nullptr);
+            put("pair_a_field", 0, 1, pa && pa->field);
+            put("pair_b_avail", 0, 1, pb != nullptr);
+            put("pair_b_field", 0, 1, pb && pb->field);
+        } else {
+            put("pair_a_avail", 0, 1, locate(addr, slice, false, -1, 0, 16).mb != nullptr);
+            put("pair_b_avail", 0, 1, locate(addr, slice, false, 0, -1, 16).mb != nullptr);
+        }
+        auto used = [](const ExpMb &m, int q, int l) {
+            return !m.skip() && !m.intra() && m.part_pred[q] != PRED_DIRECT && uses(m.part_pred[q], l);
         };
-        bool a_ok = x > 0 && avail(na), b_ok = y > 0 && avail(nb);
-        put("pair_a_avail", 0, 1, a_ok);
-        put("pair_b_avail", 0, 1, b_ok);
         for (int side = 0; side < 2; ++side) {
-            bool ok = side ? b_ok : a_ok;
-            if (!ok) continue;
-            const ExpMb &m = *done.at(side ? nb : na);
-            std::string p  = side ? "b." : "a.";
-            std::string e  = side ? "eb." : "ea.";
-            bool skip = m.skip(), ipcm = m.ipcm(), intra = m.intra();
-            int cbpc  = ipcm ? 2 : skip ? 0 : m.cbp >> 4;
-            put(p + "avail", 0, 1, 1);
-            put(p + "skip", 0, 1, skip);
-            put(p + "intra", 0, 1, intra);
-            put(p + "i_nxn", 0, 1, m.mb_class == MBC_I_NXN);
-            put(p + "ipcm", 0, 1, ipcm);
-            put(p + "b_skip_direct", 0, 1, m.mb_class == MBC_B_SKIP || m.kind == kBDirect);
-            put(p + "transform_8x8", 0, 1, m.t8x8 && !skip && !ipcm && m.mb_class != MBC_I_16X16);
-            put(p + "chroma_mode_nz", 0, 1, intra && !ipcm && m.chroma_mode != 0);
-            put(p + "cbp_chroma", 0, 2, cbpc);
-            put(p + "cbf_dc", 0, 1, ipcm || (m.mb_class == MBC_I_16X16 && m.cbf_dc[0]));
-            for (int c = 1; c < 3; ++c) put(p + "cbf_dc", c, 1, ipcm || (!skip && cbpc != 0 && m.cbf_dc[c]));
+            std::string p = side ? "b." : "a.";
+            std::string e = side ? "eb." : "ea.";
+
+            // Macroblock N of mbAddrA or mbAddrB
+            const ExpMb *n = locate(addr, slice, cur_field, side ? 0 : -1, side ? -1 : 0, 16).mb;
+            if (n) {
+                const ExpMb &m = *n;
+                bool skip = m.skip(), ipcm = m.ipcm(), intra = m.intra();
+                int cbpc  = ipcm ? 2 : skip ? 0 : m.cbp >> 4;
+                put(p + "avail", 0, 1, 1);
+                put(p + "skip", 0, 1, skip);
+                put(p + "intra", 0, 1, intra);
+                put(p + "i_nxn", 0, 1, m.mb_class == MBC_I_NXN);
+                put(p + "ipcm", 0, 1, ipcm);
+                put(p + "b_skip_direct", 0, 1, m.mb_class == MBC_B_SKIP || m.kind == kBDirect);
+                put(p + "pair_field", 0, 1, m.field);
+                put(p + "transform_8x8", 0, 1, m.t8x8 && !skip && !ipcm && m.mb_class != MBC_I_16X16);
+                put(p + "chroma_mode_nz", 0, 1, intra && !ipcm && m.chroma_mode != 0);
+                put(p + "cbp_chroma", 0, 2, cbpc);
+                put(p + "cbf_dc", 0, 1, ipcm || (m.mb_class == MBC_I_16X16 && m.cbf_dc[0]));
+                for (int c = 1; c < 3; ++c) put(p + "cbf_dc", c, 1, ipcm || (!skip && cbpc != 0 && m.cbf_dc[c]));
+            }
+
+            // Edge 4x4 blocks: left column rows 0..3 or top row columns 0..3
             for (int i = 0; i < 4; ++i) {
-                int b = side ? blk_at(i, 3) : blk_at(3, i);
+                Loc l = locate(addr, slice, cur_field, side ? 4 * i : -1, side ? -1 : 4 * i, 16);
+                if (!l.mb) continue;
+                const ExpMb &m = *l.mb;
+                int b = side ? blk_at(i, l.yw / 4) : blk_at(3, l.yw / 4);
                 int q = b / 4;
+                bool skip = m.skip(), ipcm = m.ipcm();
                 put(e + "avail", i, 1, 1);
                 put(e + "total_coeff_luma", i, 5, ipcm ? 16 : skip ? 0 : m.tc_luma[b]);
-                put(e + "cbf_luma", i, 1,
-                    ipcm || (!skip && ((m.cbp >> q) & 1) && (m.t8x8 || m.cbf_luma[b])));
-                for (int l = 0; l < 2; ++l) {
-                    bool used = !skip && !intra && m.part_pred[q] != PRED_DIRECT && uses(m.part_pred[q], l);
+                put(e + "cbf_luma", i, 1, ipcm || (!skip && ((m.cbp >> q) & 1) && (m.t8x8 || m.cbf_luma[b])));
+                for (int ls = 0; ls < 2; ++ls)
                     for (int c = 0; c < 2; ++c) {
-                        int v = used ? std::min(127, std::abs(m.mvd[l][b][c])) : 0;
-                        put(e + "abs_mvd", (i * 2 + l) * 2 + c, 7, v);
+                        int v = used(m, q, ls) ? std::min(127, std::abs(m.mvd[ls][b][c])) : 0;
+                        // Vertical components between frame and field macroblocks
+                        if (c == 1 && !cur_field && m.field) v = std::min(127, 2 * v);
+                        if (c == 1 && cur_field && !m.field) v >>= 1;
+                        put(e + "abs_mvd", (i * 2 + ls) * 2 + c, 7, v);
                     }
-                }
             }
+
+            // Edge 8x8 blocks and chroma blocks
             for (int k = 0; k < 2; ++k) {
-                int q = side ? 2 + k : 1 + 2 * k;
-                put(e + "cbp_luma", k, 1, ipcm ? 1 : skip ? 0 : (m.cbp >> q) & 1);
-                for (int l = 0; l < 2; ++l) {
-                    bool used = !skip && !intra && m.part_pred[q] != PRED_DIRECT && uses(m.part_pred[q], l);
-                    put(e + "ref_cond", l * 2 + k, 1, used && m.ref[l][q] > 0);
+                Loc l = locate(addr, slice, cur_field, side ? 8 * k : -1, side ? -1 : 8 * k, 16);
+                if (l.mb) {
+                    const ExpMb &m = *l.mb;
+                    int q = side ? (l.yw / 8) * 2 + k : (l.yw / 8) * 2 + 1;
+                    put(e + "cbp_luma", k, 1, m.ipcm() ? 1 : m.skip() ? 0 : (m.cbp >> q) & 1);
+                    int over = (!cur_field && m.field) ? 1 : 0;
+                    for (int ls = 0; ls < 2; ++ls) put(e + "ref_cond", ls * 2 + k, 1, used(m, q, ls) && m.ref[ls][q] > over);
                 }
-                int cb = side ? 2 + k : 1 + 2 * k;
-                for (int c = 0; c < 2; ++c) {
-                    put(e + "chroma_avail", c * 2 + k, 1, 1);
-                    put(e + "total_coeff_chroma", c * 2 + k, 5, ipcm ? 16 : skip ? 0 : m.tc_chroma[c][cb]);
-                    put(e + "cbf_chroma_ac", c * 2 + k, 1, ipcm || (!skip && cbpc == 2 && m.cbf_chroma[c][cb]));
+                Loc cl = locate(addr, slice, cur_field, side ? 4 * k : -1, side ? -1 : 4 * k, 8);
+                if (cl.mb) {
+                    const ExpMb &m = *cl.mb;
+                    int cb   = side ? (cl.yw / 4) * 2 + k : (cl.yw / 4) * 2 + 1;
+                    int cbpc = m.ipcm() ? 2 : m.skip() ? 0 : m.cbp >> 4;
+                    for (int c = 0; c < 2; ++c) {
+                        put(e + "chroma_avail", c * 2 + k, 1, 1);
+                        put(e + "total_coeff_chroma", c * 2 + k, 5, m.ipcm() ? 16 : m.skip() ? 0 : m.tc_chroma[c][cb]);
+                        put(e + "cbf_chroma_ac", c * 2 + k, 1, m.ipcm() || (!m.skip() && cbpc == 2 && m.cbf_chroma[c][cb]));
+                    }
                 }
             }
         }
@@ -920,7 +1012,7 @@ void Bench::check_record(const ExpMb &e) {
     };
     int a = e.addr;
     if (f("mb_addr") != a) fail("mb_addr", a, f("mb_addr"), a);
-    if (f("field") != 0) fail("field", a, f("field"), 0);
+    if (f("field") != e.field) fail("field", a, f("field"), e.field);
     if (f("mb_class") != e.mb_class) fail("mb_class", a, f("mb_class"), e.mb_class);
     if (f("mb_type") != e.mb_type) fail("mb_type", a, f("mb_type"), e.mb_type);
     if (f("part") != e.part) fail("part", a, f("part"), e.part);
@@ -1042,7 +1134,7 @@ int Bench::run() {
                 return 1;
             }
             const SliceNal &sn = slices[slice_idx];
-            if (sn.first_mb != es.first_mb || sn.type != es.type || sn.slice_qp != es.slice_qp ||
+            if (sn.first_mb != es.first_mb * (sn.mbaff ? 2 : 1) || sn.type != es.type || sn.slice_qp != es.slice_qp ||
                 (sn.type != 2 && (sn.cabac_init_idc != es.cabac_init_idc || sn.num_ref[0] != es.num_ref[0])) ||
                 (sn.type == 1 && sn.num_ref[1] != es.num_ref[1])) {
                 printf("FAIL %s: slice %d header disagrees with the trace: first_mb %d/%d type %d/%d qp %d/%d "
@@ -1066,6 +1158,7 @@ int Bench::run() {
             ++slices_total_;
             if (es.error) ++slices_error_;
             nbm.width                 = sn.sps->width_mbs;
+            nbm.mbaff                 = sn.mbaff;
             dut_->width_mbs           = sn.sps->width_mbs;
             dut_->height_mbs          = sn.sps->height_mbs;
             dut_->transform_8x8_mode  = sn.pps->transform_8x8;
@@ -1095,6 +1188,7 @@ int Bench::run() {
             size_t next_rec = 0;   // index of the next expected MB record
             bool   started  = false, done = false;
             int    nb_pending = -1, nb_delay = 0;
+            bool   nb_field   = false;
             long   start_cycle = cycle_, limit = cycle_ + 200000 + long(es.mbs.size()) * 4000;
             while (!done && cycle_ < limit && errors_ < 20) {
                 // Reset in traffic: every port must be idle in reset, then the
@@ -1135,7 +1229,7 @@ int Bench::run() {
                 dut_->nb_rsp_valid  = 0;
                 if (nb_pending >= 0 && --nb_delay == 0) {
                     dut_->nb_rsp_valid = 1;
-                    nbm.fill(dut_->nb_rsp, nb_pending, si);
+                    nbm.fill(dut_->nb_rsp, nb_pending, si, nb_field);
                     nb_pending = -1;
                 }
                 dut_->eval();
@@ -1145,9 +1239,20 @@ int Bench::run() {
                 if (dut_->nb_req_valid && dut_->nb_req_ready) {
                     int addr = dut_->nb_req_mb_addr;
                     int want = next_rec < es.mbs.size() ? es.mbs[next_rec].addr : (es.error ? es.err_mb : -1);
-                    if (addr != want) fail("neighbour request address", addr, addr, want);
-                    if (dut_->nb_req_field) fail("neighbour request field", addr, 1, 0);
+                    // In MBAFF the record of a skipped top macroblock waits for
+                    // the bottom one, so the bottom may be asked for first.
+                    bool held_top = sn.mbaff && next_rec < es.mbs.size() && !(want & 1) && es.mbs[next_rec].skip();
+                    if (addr != want && !(held_top && addr == want + 1))
+                        fail("neighbour request address", addr, addr, want);
+                    if (dut_->nb_req_field && !sn.mbaff) fail("neighbour request field", addr, 1, 0);
+                    // Every earlier macroblock of the slice is known to the store
+                    for (const ExpMb &m : es.mbs) {
+                        if (m.addr >= addr) break;
+                        nbm.done[m.addr]     = &m;
+                        nbm.slice_of[m.addr] = si;
+                    }
                     nb_pending = addr;
+                    nb_field   = dut_->nb_req_field;
                     nb_delay   = 2;
                 }
                 if (dut_->coef_wr_valid && dut_->coef_wr_ready) {

@@ -32,6 +32,11 @@ CABAC_TB_SRCS  := $(shell cat $(CABAC_TB_F) rtl/cabac/cabac.f) $(CABAC_CHK) \
 CABAC_FFMPEG   := ffmpeg -y -v error -f lavfi
 CABAC_X264     := -pix_fmt yuv420p -c:v libx264 -threads 1 -coder 1 -f h264
 
+# MBAFF: rotating content woven into interlaced frames, so that x264 codes a
+# mix of field and frame pairs
+CABAC_ROT      := testsrc2=size=176x144:rate=50,rotate=a=t:c=gray
+CABAC_IL       := -flags +ildct -x264-params interlaced=1
+
 # name | lavfi source | frames | x264 options
 CABAC_CASES := \
   "i22|testsrc2=size=176x144|3|-qp 22 -g 1 -x264-params ipratio=1" \
@@ -43,13 +48,18 @@ CABAC_CASES := \
   "p_slices|testsrc2=size=176x144|6|-qp 28 -bf 0 -refs 2 -x264-params slices=4" \
   "b_spatial|testsrc2=size=176x144|10|-qp 26 -bf 2 -refs 3 -x264-params direct=spatial" \
   "b_temporal|mandelbrot=size=176x144,noise=alls=10:allf=t|10|-qp 24 -bf 3 -refs 3 -x264-params direct=temporal:b-pyramid=normal" \
-  "b_weighted|testsrc2=size=176x144,fade=in:0:8|10|-qp 30 -bf 3 -refs 4 -x264-params weightb=1:weightp=2:b-pyramid=normal"
+  "b_weighted|testsrc2=size=176x144,fade=in:0:8|10|-qp 30 -bf 3 -refs 4 -x264-params weightb=1:weightp=2:b-pyramid=normal" \
+  "mbaff_i|$(CABAC_ROT),interlace=scan=tff|4|-qp 22 -g 1 $(CABAC_IL):tff=1" \
+  "mbaff_p|$(CABAC_ROT),interlace=scan=bff|8|-qp 26 -bf 0 -refs 2 $(CABAC_IL):bff=1" \
+  "mbaff_b|$(CABAC_ROT),interlace=scan=tff|10|-qp 26 -bf 2 -refs 3 $(CABAC_IL):tff=1:direct=spatial:partitions=all" \
+  "mbaff_slices|$(CABAC_ROT),interlace=scan=tff|10|-qp 30 -bf 2 $(CABAC_IL):tff=1:slices=3:direct=temporal:b-pyramid=normal" \
+  "mbaff_noise|testsrc=size=176x144:rate=50,rotate=a=0.5*t:c=gray,noise=alls=15:allf=t,interlace=scan=tff|8|-qp 22 -bf 2 -refs 3 $(CABAC_IL):tff=1:8x8dct=0"
 
 # Damaged copies: name | clean stream | damage | seed
 CABAC_ERROR_CASES := \
   "cut_i22|i22|cut|3" "cut_p|p_noise|cut|3" "cut_pcm|pcm|cut|3" \
   "flip_i22|i22|flip|14" "flip_p|p_noise|flip|14" "flip_b|b_spatial|flip|14" \
-  "flip_bt|b_temporal|flip|14"
+  "flip_bt|b_temporal|flip|14" "flip_mbaff|mbaff_b|flip|14"
 
 TEST_TARGETS += test-cabac-init test-cabac test-cabac-small
 
@@ -86,7 +96,7 @@ test-cabac: $(CABAC_DIR)/obj/Vids_cabac_tb $(CABAC_STREAMS)/done
 
 # One bin a cycle
 test-cabac-small: $(CABAC_DIR)/small/Vids_cabac_tb $(CABAC_STREAMS)/done
-	@set -e; for name in i22 pcm p_slices b_spatial; do \
+	@set -e; for name in i22 pcm p_slices b_spatial mbaff_b; do \
 	  $(CABAC_DIR)/small/Vids_cabac_tb $(CABAC_STREAMS)/$$name.264 $(CABAC_STREAMS)/$$name.trc \
 	    --stall --seed 11 --label small-$$name; \
 	done

@@ -59,6 +59,7 @@ module ids_mbp_colr
   logic     [          1:0]                     st_match;
   logic     [          1:0]                     st_free;
   logic     [MB_ADDR_W-1:0]                     last_addr;
+  logic                                         last_valid;
   logic                                         loading;
   logic                                         load_sel;
   logic     [          3:0]                     load_beat;
@@ -86,14 +87,15 @@ module ids_mbp_colr
   // ==========================================================================
   // The engine raises need for as long as it uses the record, so a staged
   // record below the address in need, or up to the last one needed while
-  // need is low, is finished with.
+  // need is low, is finished with. Before the first need of a picture no
+  // record is finished, or the first one could be dropped before its use.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       st_match[i] = st_valid[i] && (st_addr[i] == need_addr) && (st_slot[i] == need_slot) &&
           !(loading && (load_sel == 1'(i)));
       st_free[i] = !st_valid[i] ||
           (need ? ((st_addr[i] < need_addr) || (st_slot[i] != need_slot)) :
-                  (st_addr[i] <= last_addr));
+                  (last_valid && (st_addr[i] <= last_addr)));
     end
   end
 
@@ -182,6 +184,7 @@ module ids_mbp_colr
       st_slot       <= '0;
       st_rec        <= '0;
       last_addr     <= '0;
+      last_valid    <= 1'b0;
       loading       <= 1'b0;
       load_sel      <= 1'b0;
       load_beat     <= '0;
@@ -195,15 +198,22 @@ module ids_mbp_colr
       axi_err       <= 1'b0;
     end else begin
       axi_err <= rd.rsp_valid && rd.rsp_err;
-      if (need) last_addr <= need_addr;
+      if (need) begin
+        last_addr  <= need_addr;
+        last_valid <= 1'b1;
+      end
 
       // Stream control
       if (pic_start) begin
-        active    <= 1'b0;
-        st_valid  <= '0;
-        last_addr <= '0;
-        ent_stale <= ent_busy;
+        active     <= 1'b0;
+        st_valid   <= '0;
+        last_addr  <= '0;
+        last_valid <= 1'b0;
+        ent_stale  <= ent_busy;
       end else if (restart) begin
+        // Staged records ahead of the restart point would hold both
+        // registers and block the record in need, so they are refetched.
+        st_valid  <= '0;
         active    <= 1'b1;
         s_slot    <= need_slot;
         s_next    <= (MB_ADDR_W + 1)'(need_addr);

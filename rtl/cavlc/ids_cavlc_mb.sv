@@ -275,6 +275,7 @@ module ids_cavlc_mb
   logic     pic_end_q;
   logic     discard_pend_q;
   logic     close_wait;
+  logic     end_sent_q;
   logic     infer_take;
   logic     skip_top;
 
@@ -491,7 +492,7 @@ module ids_cavlc_mb
       S_CLOSE: begin
         if (!close_wait) begin
           if (hold_q) push_held = syn_free;
-          else push_end = syn_free && nb_free && (close_err_q != '0);
+          else push_end = syn_free && nb_free && (close_err_q != '0) && !end_sent_q;
         end
       end
 
@@ -635,8 +636,10 @@ module ids_cavlc_mb
 
         S_NEXT: if (win_ok) state_q <= (avail == '0) ? S_CLOSE : i_slice ? S_MB_START : S_SKIP_RUN;
 
+        // The slice closes once its last record has been taken, because
+        // ids_bsr moves on to the next slice header at the close.
         S_CLOSE: begin
-          if (!close_wait && !hold_q && nb_free && (push_end || close_err_q == '0))
+          if (!close_wait && !hold_q && nb_free && !syn_valid && (end_sent_q || close_err_q == '0))
             state_q <= S_DONE;
           if (push_held) hold_q <= 1'b0;
         end
@@ -873,6 +876,11 @@ module ids_cavlc_mb
   // The discard waits until the chunk writes already placed have gone out
   assign discard     = discard_pend_q && rs_idle && !pcm_busy;
   assign close_wait  = discard_pend_q || !rs_idle || pcm_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == S_DONE) end_sent_q <= 1'b0;
+    else if (push_end) end_sent_q <= 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) discard_pend_q <= 1'b0;

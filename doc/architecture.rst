@@ -375,7 +375,9 @@ end of the picture. Macroblocks that no slice covered are concealed the same way
 A slice whose first macroblock is not beyond the last decoded one is dropped and
 flagged. The entropy decoder does not parse such a slice, because residual
 slots committed for macroblocks that ``ids_mbp`` discards would never be read
-and would fill the residual buffer. ``ids_cavlc`` implements this rule.
+and would fill the residual buffer. Both entropy decoders implement this rule.
+They send the slice-start record alone, and ``ids_mbp`` drops the slice and
+flags SLICE_DROP.
 
 A concealed macroblock is decoded as an inter macroblock with zero motion, no
 residual and the slice QP, from the nearest reference (smallest POC distance,

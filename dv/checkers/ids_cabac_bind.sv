@@ -5,7 +5,9 @@
 bind ids_cabac ids_cabac_chk u_cabac_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .pic_start       (pic.start),
     .bits_start      (bits.start),
+    .bits_first_mb   (bits.hdr.first_mb),
     .bits_valid      (bits.valid),
     .bits_advance    (bits.advance),
     .bits_advance_len(bits.advance_len),

@@ -7,14 +7,16 @@ module ids_cabac_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic pic_start,
 
     // Bit window
-    input logic       bits_start,
-    input logic       bits_valid,
-    input logic       bits_advance,
-    input logic [5:0] bits_advance_len,
-    input logic       bits_done,
-    input logic       bits_pic_end,
+    input logic                 bits_start,
+    input logic [MB_ADDR_W-1:0] bits_first_mb,
+    input logic                 bits_valid,
+    input logic                 bits_advance,
+    input logic [          5:0] bits_advance_len,
+    input logic                 bits_done,
+    input logic                 bits_pic_end,
 
     // Syntax records
     input logic                       syn_valid,
@@ -195,5 +197,33 @@ module ids_cabac_chk
 
   a_fire_in_slice :
   assert property (@(posedge clk) disable iff (!rst_n) eng_fire |-> in_slice_q && !init_busy);
+
+  // ==========================================================================
+  // Macroblock order and dropped slices
+  // ==========================================================================
+  logic [MB_ADDR_W:0] pic_next_q;
+  logic               dropped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_start) pic_next_q <= '0;
+    else if (syn_valid && syn_ready && (syn_kind == SYN_MB))
+      pic_next_q <= (MB_ADDR_W + 1)'(syn_mb.mb_addr) + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dropped_q <= 1'b0;
+    else if (bits_start) dropped_q <= {1'b0, bits_first_mb} < pic_next_q;
+  end
+
+  a_mb_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_valid && (syn_kind == SYN_MB) |-> (MB_ADDR_W + 1)'(syn_mb.mb_addr) >= pic_next_q);
+
+  // A slice that starts behind the last decoded macroblock sends its start
+  // record only
+  a_dropped_not_parsed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_slice_q && dropped_q |-> !bits_advance && !coef_wr_valid && !coef_commit &&
+      !(syn_valid && (syn_kind != SYN_SLICE_START)));
 
 endmodule

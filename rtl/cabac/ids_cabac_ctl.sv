@@ -119,6 +119,8 @@ module ids_cabac_ctl
   logic                       resid_q;
   logic                       closing_q;
   logic                       stop_read_q;
+  logic                       drop_q;
+  logic       [  MB_ADDR_W:0] pic_next_q;
   nb_ctx_t                    nb_q;
   logic                       fatal;
   logic                       hold_top;
@@ -144,6 +146,18 @@ module ids_cabac_ctl
     if (!rst_n) pic_mbs_q <= '0;
     else pic_mbs_q <= (MB_ADDR_W + 1)'(pic.params.width_mbs * pic.params.height_mbs);
   end
+
+  // ==========================================================================
+  // First macroblock address after the last one decoded in the picture
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic.start) pic_next_q <= '0;
+    else if (syn.valid && syn.ready && (syn.kind == SYN_MB))
+      pic_next_q <= (MB_ADDR_W + 1)'(syn.mb.mb_addr) + 1'b1;
+  end
+
+  logic behind;
+  assign behind = {1'b0, bits.hdr.first_mb} < pic_next_q;
 
   // ==========================================================================
   // Bit window: own reads and the truncation check
@@ -332,6 +346,7 @@ module ids_cabac_ctl
       pcm_mb_q      <= 1'b0;
       resid_q       <= 1'b0;
       closing_q     <= 1'b0;
+      drop_q        <= 1'b0;
       nb_q          <= '0;
       pcm_count_q   <= '0;
       pcm_word_q    <= '0;
@@ -372,7 +387,11 @@ module ids_cabac_ctl
               top_held_q <= 1'b0;
               field_q    <= 1'b0;
               closing_q  <= 1'b0;
-              state_q    <= C_ALIGN;
+              // A slice that starts at or before a macroblock already decoded
+              // is not parsed. ids_mbp drops and flags it, and residual slots
+              // committed for it would never be read.
+              drop_q     <= behind;
+              state_q    <= behind ? C_SLICE_START : C_ALIGN;
             end else if (bits.pic_end) begin
               state_q <= C_PIC_END;
             end
@@ -390,7 +409,9 @@ module ids_cabac_ctl
           C_ENG_WAIT: if (eng_init_done) state_q <= C_SLICE_START;
           C_SLICE_START: begin
             if (syn.ready) begin
-              if ({1'b0, addr_q} >= pic_mbs_q) begin
+              if (drop_q) begin
+                state_q <= C_DONE;
+              end else if ({1'b0, addr_q} >= pic_mbs_q) begin
                 err_q[ERR_MB_COUNT] <= 1'b1;
                 state_q             <= C_SLICE_END;
               end else if (err_q[ERR_TRUNC]) begin

@@ -10,7 +10,8 @@ module ids_cabac_tb
     input logic clk,
     input logic rst_n,
 
-    // Picture parameters that the decoder reads
+    // Picture start and the parameters that the decoder reads
+    input logic            pic_start,
     input logic [MB_X_W:0] width_mbs,
     input logic [MB_Y_W:0] height_mbs,
     input logic            transform_8x8_mode,
@@ -85,7 +86,7 @@ module ids_cabac_tb
   slice_hdr_t hdr;
 
   always_comb begin
-    pic.start = 1'b0;
+    pic.start = pic_start;
     pic.active = 1'b1;
     pic.params = '0;
     pic.params.width_mbs = width_mbs;

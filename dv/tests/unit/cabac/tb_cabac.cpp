@@ -1172,6 +1172,14 @@ int Bench::run() {
             dut_->hdr_cabac_init_idc  = sn.cabac_init_idc;
             dut_->hdr_slice_qp        = sn.slice_qp;
 
+            // picture start pulse ahead of the first slice
+            if (si == 0) {
+                dut_->pic_start = 1;
+                dut_->eval();
+                tick();
+                dut_->pic_start = 0;
+            }
+
             slice_   = &sn;
             head_    = sn.data_pos;
             ids::BitReader stop_finder(sn.rbsp.data(), sn.rbsp.size());

@@ -522,14 +522,15 @@ also runs every check of section 3.
        explicit bi-prediction weights, QP 51, against ffmpeg
      - full
      - R1, F2, S3, S4, corner cases
-   * - ``sg-trunc-residual`` to ``sg-no-reference`` (18 tests)
+   * - ``sg-trunc-residual`` to ``sg-no-reference`` (19 tests)
      - the project-made damaged streams (truncation in residual and mvd data,
        macroblock overrun, CABAC termination, corrupt slices, saturation at
-       QP 51, missing references, slice order under CAVLC and CABAC,
-       concealment with disable_deblocking_filter_idc 2) with
-       ``--allow-errors``, against the reference model's decode: error flags
-       and concealment are allowed, the frames must match, the block must
-       not hang and must write only inside its buffers
+       QP 51, missing references, slice order under CAVLC and CABAC and a
+       slice starting at the last decoded macroblock, concealment with
+       disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
+       reference model's decode: error flags and concealment are allowed, the
+       frames must match, the block must not hang and must write only inside
+       its buffers
      - full
      - R6, F4, F5, S1
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``

@@ -64,6 +64,7 @@ cases=(
   "trunc_cabac|err|testsrc=size=176x144|6|-coder 1 -qp 24 -bf 0 -x264-params slices=2|trunc_cabac|error_pic=2 error_flags=0x2 intact_frames=2"
   "slice_order|err|testsrc2=size=176x144|6|-coder 0 -qp 28 -bf 0 -x264-params slices=4|slice_order|error_pic=2 error_flags=0x90 intact_frames=2"
   "slice_order_cabac|err|testsrc2=size=176x144|6|-coder 1 -qp 28 -bf 0 -x264-params slices=4|slice_order|error_pic=2 error_flags=0x90 intact_frames=2"
+  "slice_order_tail|err|testsrc2=size=176x144|6|-coder 0 -qp 28 -bf 0 -x264-params slices=4|slice_order_tail|error_pic=0 error_flags=0x90"
   "no_reference|err|testsrc2=size=176x144|5|-coder 0 -qp 28 -bf 0|no_reference|error_pic=0 error_flags=0x40"
 )
 

@@ -655,12 +655,13 @@ module ids_cavlc_mb
   end
 
   // ==========================================================================
-  // First macroblock address not decoded in the picture
+  // Address after the last macroblock record of the picture
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) pic_next_q <= '0;
     else if (pic_start) pic_next_q <= '0;
-    else if (state_q == S_DONE && curr_q > pic_next_q) pic_next_q <= curr_q;
+    else if (syn_valid && syn_ready && (syn_kind == SYN_MB))
+      pic_next_q <= (MB_ADDR_W + 1)'(syn_mb.mb_addr) + 1'b1;
   end
 
   // ==========================================================================

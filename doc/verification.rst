@@ -678,16 +678,6 @@ Each line gives the reason.
      - libx264 keeps motion vectors within about 24 pixels of the picture,
        so vectors far outside the picture are covered by the ``ids_ref``
        unit test only.
-   * - ``sg-cabac-zero-words``
-     - The block hangs in the first B picture of this CABAC stream with two
-       slices and cabac_zero_words, after three pictures that match. The
-       ``ids_bsr`` unit test and the model check pass on the same case, so
-       the cause lies behind the bit window. Outside CI (full set).
-   * - ``sg-listmod-spatial``
-     - The ``ids_cavlc`` checker assertion at line 112 of
-       ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
-       modify their lists differently. Not yet analysed. Outside CI (full
-       set).
    * - Constrained intra in MBAFF
      - One x264 MBAFF stream with constrained intra prediction uses a
        left-dependent mode beside a mixed intra and inter field pair. ffmpeg

@@ -75,9 +75,9 @@ throughput set (x264, 640x368, IBBP, CABAC, 920 macroblocks a picture).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per macroblock, large build, QP 22 / 26 / 30 | at most 150 | 134.8 / 123.3 / 102.7 | `make test-top-later` (`perf-large-qp*`) |
-| Reference bytes per inter macroblock, large build, QP 22 / 26 / 30 | at most 1,000 | 729.5 / 727.1 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
-| CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.83 | `make test-cabac` |
+| Cycles per macroblock, large build, QP 22 / 26 / 30 | at most 150 | 134.9 / 123.4 / 102.7 | `make test-top-later` (`perf-large-qp*`) |
+| Reference bytes per inter macroblock, large build, QP 22 / 26 / 30 | at most 1,000 | 721.3 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
+| CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` |
 | Cycles per macroblock, small build | at most 600 | not measured (row spill engine not built) | `perf-small-qp*` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
 
@@ -87,7 +87,7 @@ The tests below pass on this revision.
 |---|---|---|
 | Unit tests of every unit, top-level default set, reference model check, project-written streams | 17 passed, 0 failed, 1 expected failure (`test-mbp-trace-small-wide`) | `make test` |
 | Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four | 28 of 28 | `make test-top` |
-| Top-level full set, project-written streams included | 45 of 49 | `make test-top-full` |
+| Top-level full set, project-written streams included | 49 of 51 | `make test-top-full` |
 | Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096 | every case except MBAFF and the small build past 16 columns | `make test-top-later` |
 | Reference model against ffmpeg, MBAFF included | 44 of 44 streams | `make model-check` |
 

@@ -847,30 +847,23 @@ Each line gives the reason.
        does, but reports no error class for them, so a picture that lost a
        slice has RESULT without ERROR, and it counts dropped slices in
        SLICE_COUNT. The Interface Specification, section 10, asks for
-       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10`` and
-       ``dmg-cavlc-29`` fail for these reasons alone. Their frames match.
-       The three ``sg-slice-order`` cases and ``sg-no-reference`` run without
-       the model status for the same reason. In ``sg-no-reference`` the block also
-       leaves out of SLICE_COUNT the P slice that it closes at its first
-       macroblock for want of a reference, which the specification counts
-       as a closed slice.
-   * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
-     - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
-       ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
-       is moved past the picture end or repeated, as in
-       ``sg-listmod-spatial``. Not yet analysed.
-   * - ``dmg-cabac-*``, ``sg-cabac-slice-drop``
-     - The block hangs, with nothing outstanding on the AXI port, in a CABAC
-       picture after a lost last slice of a B picture, a repeated slice, a
-       flipped bit and a wrong first_mb_in_slice. Three of the four seeded
-       tests and ``sg-cabac-slice-drop`` drop a slice, which the entropy
-       decoder must not parse (Idstein-AVCD Decoder Architecture, section
-       7). A dropped CABAC slice is also flagged as SYNTAX or CABAC_TERM
-       besides SLICE_DROP. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` hang
-       in picture 6, an undamaged B picture, after damaged B pictures 2 and
-       3, which points to state left over from a closed CABAC slice, and
-       ``dmg-cabac-flip`` reports one concealed macroblock more than the
-       model in picture 2. Not yet analysed.
+       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10``,
+       ``dmg-cavlc-15``, ``dmg-cavlc-29``, ``dmg-cavlc-32``,
+       ``dmg-cabac-15``, ``dmg-cabac-34``, ``dmg-cabac-37`` and
+       ``sg-cabac-slice-drop`` fail for these reasons alone. Their frames
+       match. The three ``sg-slice-order`` cases and ``sg-no-reference`` run
+       without the model status for the same reason. In ``sg-no-reference``
+       the block also leaves out of SLICE_COUNT the P slice that it closes at
+       its first macroblock for want of a reference, which the specification
+       counts as a closed slice.
+   * - ``dmg-cabac-flip``, ``dmg-cabac-16``
+     - The ``ids_itq`` checker assertion a_close_alone fires, a residual slot
+       committed or discarded in a cycle with a chunk write, when a CABAC
+       slice closes on an error: in picture 8 of ``dmg-cabac-flip``, an I
+       picture with a flipped bit, and in picture 7 of ``dmg-cabac-16``, a B
+       picture with a truncated slice. The suspect is the error close of
+       ``ids_cabac``. Not yet analysed. ``dmg-cabac-flip`` also reports one
+       concealed macroblock more than the model in picture 2.
    * - ``sg-direct-poc1``
      - In every picture of this POC type 1 stream the block issues a
        one-beat read on byte stream ID 0x04 outside the picture's stream.

@@ -858,14 +858,27 @@ Each line gives the reason.
        the block also leaves out of SLICE_COUNT the P slice that it closes at
        its first macroblock for want of a reference, which the specification
        counts as a closed slice.
+   * - Co-located prefetch at the start of a picture
+     - While need is low, ``ids_mbp_colr`` treats a staged record at or below
+       the last needed address as used, and that address restarts at zero
+       with every picture. The record of macroblock 0 can therefore be
+       dropped from staging before its first need, and the restart that
+       follows can leave both staging registers holding later records, so
+       the engine waits forever. ``dmg-cabac-trunc`` and ``dmg-cabac-flip``
+       hang this way in picture 3, a CABAC B picture. Holding staged records
+       until the first need of the picture cured these hangs and
+       ``sg-cabac-zero-words`` on the staging logic before its MBAFF pair
+       rework, but on the reworked logic it stalls the ``test-mbp`` seed 1
+       run in picture 22, so it is not applied.
    * - ``dmg-cabac-flip``, ``dmg-cabac-16``
      - The ``ids_itq`` checker assertion a_close_alone fires, a residual slot
        committed or discarded in a cycle with a chunk write, when a CABAC
        slice closes on an error: in picture 8 of ``dmg-cabac-flip``, an I
-       picture with a flipped bit, and in picture 7 of ``dmg-cabac-16``, a B
-       picture with a truncated slice. The suspect is the error close of
-       ``ids_cabac``. Not yet analysed. ``dmg-cabac-flip`` also reports one
-       concealed macroblock more than the model in picture 2.
+       picture with a flipped bit (reached only with the co-located fix
+       above), and in picture 7 of ``dmg-cabac-16``, a B picture with a
+       truncated slice. The suspect is the error close of ``ids_cabac``. Not
+       yet analysed. ``dmg-cabac-flip`` also reports one concealed
+       macroblock more than the model in picture 2.
    * - ``sg-direct-poc1``
      - In every picture of this POC type 1 stream the block issues a
        one-beat read on byte stream ID 0x04 outside the picture's stream.

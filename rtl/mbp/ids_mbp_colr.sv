@@ -63,7 +63,6 @@ module ids_mbp_colr
   logic     [          1:0]                     st_filling;
   logic     [          1:0]                     st_in_pair;
   logic     [MB_ADDR_W-1:0]                     last_addr;
-  logic                                         last_valid;
   logic                                         last_pair;
   logic                                         loading;
   logic                                         load_sel;
@@ -102,8 +101,6 @@ module ids_mbp_colr
   // pair is needed any other staged record is free, because the two
   // registers must hold the pair. A register is not matched until its last
   // beat has landed, one cycle after the last RAM read.
-  // Before the first need of a picture no record is finished, or the first
-  // one could be dropped before its use.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       st_in_pair[i] = (st_slot[i] == need_slot) &&
@@ -116,7 +113,6 @@ module ids_mbp_colr
       if (!st_valid[i]) st_free[i] = 1'b1;
       else if (need && need_pair) st_free[i] = !st_in_pair[i];
       else if (need) st_free[i] = (st_addr[i] < need_addr) || (st_slot[i] != need_slot);
-      else if (!last_valid) st_free[i] = 1'b0;
       else if (last_pair) st_free[i] = st_addr[i] < last_addr;
       else st_free[i] = st_addr[i] <= last_addr;
     end
@@ -208,7 +204,6 @@ module ids_mbp_colr
       st_slot       <= '0;
       st_rec        <= '0;
       last_addr     <= '0;
-      last_valid    <= 1'b0;
       last_pair     <= 1'b0;
       loading       <= 1'b0;
       load_sel      <= 1'b0;
@@ -224,19 +219,17 @@ module ids_mbp_colr
     end else begin
       axi_err <= rd.rsp_valid && rd.rsp_err;
       if (need) begin
-        last_addr  <= need_addr;
-        last_valid <= 1'b1;
-        last_pair  <= need_pair;
+        last_addr <= need_addr;
+        last_pair <= need_pair;
       end
 
       // Stream control
       if (pic_start) begin
-        active     <= 1'b0;
-        st_valid   <= '0;
-        last_addr  <= '0;
-        last_valid <= 1'b0;
-        last_pair  <= 1'b0;
-        ent_stale  <= ent_busy;
+        active    <= 1'b0;
+        st_valid  <= '0;
+        last_addr <= '0;
+        last_pair <= 1'b0;
+        ent_stale <= ent_busy;
       end else if (restart) begin
         active    <= 1'b1;
         s_slot    <= need_slot;

@@ -89,7 +89,7 @@ The tests below pass on this revision.
 |---|---|---|
 | Unit tests of every unit, top-level default set, reference model check, project-written streams | 17 passed, 0 failed, 1 expected failure (`test-mbp-trace-small-wide`) | `make test` |
 | Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four | 28 of 28 | `make test-top` |
-| Top-level full set: project-written streams, damaged streams, corner cases, MBAFF | 57 of 86, the other 29 known issues | `make test-top-full` |
+| Top-level full set: project-written streams, damaged streams, corner cases, MBAFF | 56 of 86, the other 30 known issues | `make test-top-full` |
 | Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096 | every case except MBAFF and the small build past 16 columns | `make test-top-later` |
 | Reference model against ffmpeg, MBAFF included | 56 of 56 streams | `make model-check` |
 

@@ -599,15 +599,16 @@ also runs every check of section 3.
        picture status, both builds
      - full
      - R6, corner cases
-   * - ``sg-trunc-residual`` to ``sg-no-reference`` (17 tests)
+   * - ``sg-trunc-residual`` to ``sg-no-reference`` (19 tests)
      - the project-made damaged streams (truncation in residual and mvd data,
        macroblock overrun, CABAC termination, corrupt slices, saturation at
-       QP 51, missing references, slice order, concealment with
+       QP 51, missing references, slice order under CAVLC and CABAC and a
+       slice starting at the last decoded macroblock, concealment with
        disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
        reference model's decode: the frames must match, the block must not
-       hang and must write only inside its buffers. All but
-       ``sg-slice-order`` and ``sg-no-reference`` also compare each status
-       record and the error counters with the model's status
+       hang and must write only inside its buffers. All but the three
+       ``sg-slice-order`` cases and ``sg-no-reference`` also compare each
+       status record and the error counters with the model's status
      - full
      - R6, F4, F5, S1
    * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (12 tests)
@@ -810,12 +811,6 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - ``slices``
-     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
-       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
-       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
-       the order fault in ``ids_cavlc`` depends on downstream timing. It is
-       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -857,43 +852,43 @@ Each line gives the reason.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - ``sg-cabac-zero-words``
-     - The block hangs in the first B picture of this CABAC stream with two
-       slices and cabac_zero_words, after three pictures that match. The
-       ``ids_bsr`` unit test and the model check pass on the same case, so
-       the cause lies behind the bit window. Outside CI (full set).
-   * - ``sg-listmod-spatial``
-     - The ``ids_cavlc`` checker assertion ``a_mb_order`` fires in picture
-       2, a B picture whose slices modify their lists differently. Not yet
-       analysed. Outside CI (full set).
    * - Uncovered macroblocks and SLICE_COUNT
      - The block conceals macroblocks that no slice covered, as the model
        does, but reports no error class for them, so a picture that lost a
        slice has RESULT without ERROR, and it counts dropped slices in
        SLICE_COUNT. The Interface Specification, section 10, asks for
-       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10`` and
-       ``dmg-cavlc-29`` fail for these reasons alone. Their frames match.
-       ``sg-slice-order`` and ``sg-no-reference`` run without the model
-       status for the same reason. In ``sg-no-reference`` the block also
-       leaves out of SLICE_COUNT the P slice that it closes at its first
-       macroblock for want of a reference, which the specification counts
-       as a closed slice.
-   * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
-     - The ``ids_cavlc`` checker assertion ``a_mb_order`` fires in picture
-       2, a B picture whose last slice is moved past the picture end or
-       repeated, as in ``sg-listmod-spatial``. Not yet analysed.
-   * - ``dmg-cabac-*``, ``sg-cabac-slice-drop``
-     - The block hangs, with nothing outstanding on the AXI port, in a CABAC
-       picture after a lost last slice of a B picture, a repeated slice, a
-       flipped bit and a wrong first_mb_in_slice. Three of the four seeded
-       tests and ``sg-cabac-slice-drop`` drop a slice, which the entropy
-       decoder must not parse (Idstein-AVCD Decoder Architecture, section
-       7). A dropped CABAC slice is also flagged as SYNTAX or CABAC_TERM
-       besides SLICE_DROP. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` hang
-       in picture 6, an undamaged B picture, after damaged B pictures 2 and
-       3, which points to state left over from a closed CABAC slice, and
-       ``dmg-cabac-flip`` reports one concealed macroblock more than the
-       model in picture 2. Not yet analysed.
+       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10``,
+       ``dmg-cavlc-15``, ``dmg-cavlc-29``, ``dmg-cavlc-32``,
+       ``dmg-cabac-15``, ``dmg-cabac-34``, ``dmg-cabac-37`` and
+       ``sg-cabac-slice-drop`` fail for these reasons alone. Their frames
+       match. The three ``sg-slice-order`` cases and ``sg-no-reference`` run
+       without the model status for the same reason. In ``sg-no-reference``
+       the block also leaves out of SLICE_COUNT the P slice that it closes at
+       its first macroblock for want of a reference, which the specification
+       counts as a closed slice.
+   * - Co-located prefetch at the start of a picture
+     - While need is low, ``ids_mbp_colr`` treats a staged record at or below
+       the last needed address as used, and that address restarts at zero
+       with every picture. The record of macroblock 0 can therefore be
+       dropped from staging before its first need, and the restart that
+       follows can leave both staging registers holding later records, so
+       the engine waits forever. ``dmg-cabac-trunc`` and ``dmg-cabac-flip``
+       hang this way in picture 3, a CABAC B picture, and
+       ``sg-cabac-zero-words`` hangs in picture 5, a B picture, most likely
+       for the same reason (not traced on this revision). Holding staged records
+       until the first need of the picture cured these hangs and
+       ``sg-cabac-zero-words`` on the staging logic before its MBAFF pair
+       rework, but on the reworked logic it stalls the ``test-mbp`` seed 1
+       run in picture 22, so it is not applied.
+   * - ``dmg-cabac-flip``, ``dmg-cabac-16``
+     - The ``ids_itq`` checker assertion a_close_alone fires, a residual slot
+       committed or discarded in a cycle with a chunk write, when a CABAC
+       slice closes on an error: in picture 8 of ``dmg-cabac-flip``, an I
+       picture with a flipped bit (reached only with the co-located fix
+       above), and in picture 7 of ``dmg-cabac-16``, a B picture with a
+       truncated slice. The suspect is the error close of ``ids_cabac``. Not
+       yet analysed. ``dmg-cabac-flip`` also reports one concealed
+       macroblock more than the model in picture 2.
    * - ``sg-direct-poc1``
      - In every picture of this POC type 1 stream the block issues a
        one-beat read on byte stream ID 0x04 outside the picture's stream.

@@ -119,9 +119,10 @@ module ids_cabac_ctl
   logic                       resid_q;
   logic                       closing_q;
   logic                       stop_read_q;
+  logic                       drop_q;
+  logic       [  MB_ADDR_W:0] pic_next_q;
   nb_ctx_t                    nb_q;
   logic                       fatal;
-  logic                       start_now;
   logic                       hold_top;
   logic                       end_ready;
   logic                       resid_now;
@@ -134,10 +135,10 @@ module ids_cabac_ctl
   assign num_ref_l0_minus1 = hdr_q.num_ref_idx_l0_minus1;
   assign num_ref_l1_minus1 = hdr_q.num_ref_idx_l1_minus1;
   assign mb_addr = addr_q;
-  assign field = start_now ? req_field_q : field_q;
+  assign field = field_q;
   assign top_skipped = top_held_q;
   assign qpd_prev_nz = qpd_prev_q;
-  assign nb_ctx = start_now ? nb.rsp : nb_q;
+  assign nb_ctx = nb_q;
   assign init_model = (hdr_q.slice_type == SLICE_I) ? 2'd0 : hdr_q.cabac_init_idc + 2'd1;
   assign init_qp = hdr_q.slice_qp;
 
@@ -145,6 +146,18 @@ module ids_cabac_ctl
     if (!rst_n) pic_mbs_q <= '0;
     else pic_mbs_q <= (MB_ADDR_W + 1)'(pic.params.width_mbs * pic.params.height_mbs);
   end
+
+  // ==========================================================================
+  // First macroblock address after the last one decoded in the picture
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic.start) pic_next_q <= '0;
+    else if (syn.valid && syn.ready && (syn.kind == SYN_MB))
+      pic_next_q <= (MB_ADDR_W + 1)'(syn.mb.mb_addr) + 1'b1;
+  end
+
+  logic behind;
+  assign behind = {1'b0, bits.hdr.first_mb} < pic_next_q;
 
   // ==========================================================================
   // Bit window: own reads and the truncation check
@@ -252,10 +265,10 @@ module ids_cabac_ctl
   logic end_ok;
   assign end_ok = bits.avail <= 7'(3'd7 - bits.byte_phase);
 
-  // The macroblock starts in the cycle its neighbour context arrives
-  assign start_now = (state_q == C_NB_WAIT) && nb.rsp_valid &&
-      !(mbaff && !addr_q[0] && (inferred_field != req_field_q));
-  assign mb_start = start_now;
+  // The macroblock starts in the cycle after its neighbour context arrives,
+  // from the registered copy, to keep the input port off the request logic.
+  logic start_q;
+  assign mb_start = start_q;
 
   // A complete macroblock commits its slot and offers its record in one
   // cycle. A skipped top macroblock of an MBAFF pair is held instead.
@@ -333,12 +346,14 @@ module ids_cabac_ctl
       pcm_mb_q      <= 1'b0;
       resid_q       <= 1'b0;
       closing_q     <= 1'b0;
+      drop_q        <= 1'b0;
       nb_q          <= '0;
       pcm_count_q   <= '0;
       pcm_word_q    <= '0;
       pcm_data_q    <= '0;
       abort_q       <= 1'b0;
       init_start    <= 1'b0;
+      start_q       <= 1'b0;
       resume        <= 1'b0;
       pcm_done      <= 1'b0;
       discard       <= 1'b0;
@@ -347,6 +362,7 @@ module ids_cabac_ctl
       err           <= '0;
     end else begin
       init_start <= 1'b0;
+      start_q    <= 1'b0;
       resume     <= 1'b0;
       pcm_done   <= 1'b0;
       discard    <= 1'b0;
@@ -371,7 +387,11 @@ module ids_cabac_ctl
               top_held_q <= 1'b0;
               field_q    <= 1'b0;
               closing_q  <= 1'b0;
-              state_q    <= C_ALIGN;
+              // A slice that starts at or before a macroblock already decoded
+              // is not parsed. ids_mbp drops and flags it, and residual slots
+              // committed for it would never be read.
+              drop_q     <= behind;
+              state_q    <= behind ? C_SLICE_START : C_ALIGN;
             end else if (bits.pic_end) begin
               state_q <= C_PIC_END;
             end
@@ -389,7 +409,9 @@ module ids_cabac_ctl
           C_ENG_WAIT: if (eng_init_done) state_q <= C_SLICE_START;
           C_SLICE_START: begin
             if (syn.ready) begin
-              if ({1'b0, addr_q} >= pic_mbs_q) begin
+              if (drop_q) begin
+                state_q <= C_DONE;
+              end else if ({1'b0, addr_q} >= pic_mbs_q) begin
                 err_q[ERR_MB_COUNT] <= 1'b1;
                 state_q             <= C_SLICE_END;
               end else if (err_q[ERR_TRUNC]) begin
@@ -414,6 +436,7 @@ module ids_cabac_ctl
                 field_q    <= req_field_q;
                 res_used_q <= 1'b0;
                 pcm_mb_q   <= 1'b0;
+                start_q    <= 1'b1;
                 state_q    <= C_MB_RUN;
               end
             end

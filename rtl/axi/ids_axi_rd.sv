@@ -46,6 +46,7 @@ module ids_axi_rd
   localparam int unsigned CNT_W = $clog2(MAX_OUT + 1);
   localparam int unsigned TAG_W = 5;
   localparam int unsigned AR_W = AXI_ID_W + ADDR_W + 4;
+  localparam logic [TAG_W-1:0] BSR_TABLE_TAG = 5'd4;  // ids_bsr_dma POC cycle-table read
 
   function automatic int unsigned class_of(input int unsigned client);
     return (client == CL_REF) ? 2 : (client == CL_COL) ? 1 : 0;
@@ -63,9 +64,11 @@ module ids_axi_rd
   assign req_len = {ref_rd.req_len, col_rd.req_len, bsr_rd.req_len, cmd_rd.req_len};
   assign req_tag = {ref_rd.req_tag, col_rd.req_tag, bsr_rd.req_tag, cmd_rd.req_tag};
 
-  // One ID per tag inside each client's range
+  // One ID per tag inside each client's range. The POC cycle-table read of
+  // ids_bsr is a parameter read, so it takes set-up ID 0x00.
   assign req_id[CL_CMD] = AXI_ID_CMD_BASE | AXI_ID_W'(cmd_rd.req_tag[1:0]);
-  assign req_id[CL_BSR] = AXI_ID_CMD_BASE | AXI_ID_W'(3'b100 | {1'b0, bsr_rd.req_tag[1:0]});
+  assign req_id[CL_BSR] = (bsr_rd.req_tag == BSR_TABLE_TAG) ? AXI_ID_CMD_BASE :
+      AXI_ID_CMD_BASE | AXI_ID_W'(3'b100 | {1'b0, bsr_rd.req_tag[1:0]});
   assign req_id[CL_COL] = AXI_ID_COL_BASE | AXI_ID_W'(col_rd.req_tag[2:0]);
   assign req_id[CL_REF] = AXI_ID_REF_BASE | AXI_ID_W'(ref_rd.req_tag);
 
@@ -206,12 +209,17 @@ module ids_axi_rd
   // ==========================================================================
   logic [CLIENTS-1:0] r_client;
   logic [  TAG_W-1:0] r_tag;
+  logic               r_bsr;
+
+  // The table read returns on a set-up ID and is told apart by its tag,
+  // because ids_cmd uses tags 0 to 3 only.
+  assign r_bsr = r_id[2] || (r_tag == BSR_TABLE_TAG);
 
   always_comb begin
     r_client = '0;
     if (r_id[5]) r_client[CL_REF] = r_valid;
     else if (r_id[4]) r_client[CL_COL] = r_valid;
-    else if (r_id[2]) r_client[CL_BSR] = r_valid;
+    else if (r_bsr) r_client[CL_BSR] = r_valid;
     else r_client[CL_CMD] = r_valid;
   end
 
@@ -282,7 +290,7 @@ module ids_axi_rd
 
   // One error event per burst, for units other than ids_cmd, which counts
   // its own from rsp_err.
-  assign err_event = r_done && (id_err[r_id] || r_err) && (r_id[5] || r_id[4] || r_id[2]);
+  assign err_event = r_done && (id_err[r_id] || r_err) && (r_id[5] || r_id[4] || r_bsr);
 
   // ==========================================================================
   // Idle

@@ -82,7 +82,18 @@ enum Region { R_CMD_RD = 1, R_BSR_RD, R_COL_RD, R_REF_RD, R_CMD_WR, R_COL_WR, R_
 
 uint64_t region_base(int region) { return static_cast<uint64_t>(region) << REGION_SHIFT; }
 
-bool id_in_range(int region, uint32_t id) {
+// The byte stream client's tag 4 is its POC cycle-table read, a parameter read
+// on set-up ID 0x00. Its addresses carry this bit, so the slave can tell.
+constexpr int BSR_TABLE_TAG = 4;
+constexpr uint64_t TABLE_BIT = 1ULL << (REGION_SHIFT - 1);
+
+bool table_read(uint64_t addr) {
+  return (addr >> REGION_SHIFT) == R_BSR_RD && (addr & TABLE_BIT);
+}
+
+bool id_in_range(uint64_t addr, uint32_t id) {
+  int region = static_cast<int>(addr >> REGION_SHIFT);
+  if (table_read(addr)) return id == 0x00;
   switch (region) {
     case R_CMD_RD: return id <= 0x03;
     case R_BSR_RD: return id >= 0x04 && id <= 0x07;
@@ -231,7 +242,7 @@ struct Memory {
       uint64_t addr = top->m_axi_araddr;
       int beats = top->m_axi_arlen + 1;
       int region = static_cast<int>(addr >> REGION_SHIFT);
-      CHECK(id_in_range(region, top->m_axi_arid), "AR id 0x%x outside range of region %d",
+      CHECK(id_in_range(addr, top->m_axi_arid), "AR id 0x%x outside range of region %d",
             top->m_axi_arid, region);
       CHECK(top->m_axi_arsize == 4 && top->m_axi_arburst == 1, "AR size or burst type");
       CHECK((beats & (beats - 1)) == 0 && beats <= 16, "AR length %d", beats);
@@ -248,7 +259,7 @@ struct Memory {
       ReadBurst& b = reads[r_index];
       b.beat++;
       if (b.beat == b.beats) {
-        if (error_burst(b.addr) && b.id >= 0x04) err_events++;
+        if (error_burst(b.addr) && (b.id >= 0x04 || table_read(b.addr))) err_events++;
         reads.erase(reads.begin() + r_index);
       }
       r_busy = false;
@@ -258,7 +269,7 @@ struct Memory {
       uint64_t addr = top->m_axi_awaddr;
       int beats = top->m_axi_awlen + 1;
       int region = static_cast<int>(addr >> REGION_SHIFT);
-      CHECK(id_in_range(region, top->m_axi_awid), "AW id 0x%x outside range of region %d",
+      CHECK(id_in_range(addr, top->m_axi_awid), "AW id 0x%x outside range of region %d",
             top->m_axi_awid, region);
       CHECK(top->m_axi_awsize == 4 && top->m_axi_awburst == 1, "AW size or burst type");
       CHECK((beats & (beats - 1)) == 0 && beats <= 16, "AW length %d", beats);
@@ -359,6 +370,7 @@ struct ReadClient {
         req_beats = lens[rng.below(lens.size())];
         uint64_t bytes = 16ULL * req_beats;
         req_addr = region_base(region) + (rng.below(1 << 20) / bytes) * bytes;
+        if (region == R_BSR_RD && req_tag == BSR_TABLE_TAG) req_addr |= TABLE_BIT;
         presenting = true;
         since = now;
       }

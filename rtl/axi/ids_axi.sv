@@ -164,9 +164,28 @@ module ids_axi
   // ==========================================================================
   // Picture reporting
   // ==========================================================================
+  // A read and a write error event in one cycle would merge into one pulse,
+  // so the write event waits for a cycle without a read event.
+  localparam int unsigned ERR_WAIT_W = 4;
+
+  logic [ERR_WAIT_W-1:0] wr_err_wait;
+  logic                  wr_err_out;
+
+  assign wr_err_out = !rd_err && (wr_err || (wr_err_wait != '0));
+
+  always_ff @(posedge clk) begin
+    if (!client_rst_n) begin
+      wr_err_wait <= '0;
+    end else if (wr_err && !wr_err_out) begin
+      if (wr_err_wait != '1) wr_err_wait <= wr_err_wait + 1'b1;
+    end else if (!wr_err && wr_err_out) begin
+      wr_err_wait <= wr_err_wait - 1'b1;
+    end
+  end
+
   always_comb begin
     pic.axi_err          = '0;
-    pic.axi_err[ERR_AXI] = rd_err || wr_err;
+    pic.axi_err[ERR_AXI] = rd_err || wr_err_out;
   end
 
   assign pic.wb_done = wb_done;

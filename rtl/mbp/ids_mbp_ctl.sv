@@ -61,8 +61,13 @@ module ids_mbp_ctl
   logic                      slice_first;
   logic                      last_field;
   logic                      top_decoded;  // last job was a decoded top macroblock
+  logic                      closed;  // last slice taken was closed by an error
   logic        [MB_ADDR_W:0] gap_end;
   logic signed [  POC_W-1:0] scan_poc;
+
+  // Classes that close a slice
+  localparam err_vec_t CLOSE_ERRS = err_vec_t'((1 << ERR_TRUNC) | (1 << ERR_SYNTAX) |
+      (1 << ERR_MB_COUNT) | (1 << ERR_CABAC_TERM));
 
   // ==========================================================================
   // Nearest reference for concealment
@@ -105,6 +110,7 @@ module ids_mbp_ctl
   // Token decisions
   // ==========================================================================
   logic start_tok;
+  logic end_tok;
   logic mb_tok;
   logic mb_usable;
   logic drop_tok;
@@ -113,6 +119,7 @@ module ids_mbp_ctl
   logic advance;
 
   assign start_tok = tok_valid && (tok.kind == SYN_SLICE_START);
+  assign end_tok = tok_valid && (tok.kind == SYN_SLICE_END);
   assign mb_tok = tok_valid && (tok.kind == SYN_MB);
   assign mb_usable  = !dropping && ((MB_ADDR_W + 1)'(tok.mb.mb_addr) == next_addr) &&
       (next_addr < pic_mbs);
@@ -195,6 +202,7 @@ module ids_mbp_ctl
       slice_first   <= 1'b0;
       last_field    <= 1'b0;
       top_decoded   <= 1'b0;
+      closed        <= 1'b0;
       gap_end       <= '0;
       release_valid <= 1'b0;
       release_bank  <= 1'b0;
@@ -240,6 +248,7 @@ module ids_mbp_ctl
         slice_first   <= 1'b0;
         last_field    <= 1'b0;
         top_decoded   <= 1'b0;
+        closed        <= 1'b0;
         concealed_mbs <= '0;
         ctx           <= '0;
         ctx.slice_qp  <= 6'(7'sd26 + params.pic_init_qp_minus26);
@@ -259,14 +268,18 @@ module ids_mbp_ctl
                 err[ERR_SLICE_DROP] <= 1'b1;
                 state <= ST_RELEASE;
               end else if (gap_needed) begin
-                gap_end <= (MB_ADDR_W + 1)'(tok.hdr.first_mb);
-                state   <= ST_GAP;
+                err[ERR_MB_COUNT] <= !closed;
+                gap_end           <= (MB_ADDR_W + 1)'(tok.hdr.first_mb);
+                state             <= ST_GAP;
               end else begin
                 state <= ST_RELEASE;
               end
             end else if (scan_started && tok_valid && (tok.kind == SYN_PIC_END)) begin
-              gap_end <= pic_mbs;
-              state   <= ST_GAP;
+              err[ERR_MB_COUNT] <= !closed && (next_addr < pic_mbs);
+              gap_end           <= pic_mbs;
+              state             <= ST_GAP;
+            end else if (scan_started && end_tok && !dropping) begin
+              closed <= (tok.err & CLOSE_ERRS) != '0;
             end
           end
 
@@ -302,6 +315,7 @@ module ids_mbp_ctl
                   dropping <= 1'b1;
                 end else begin
                   dropping    <= 1'b0;
+                  closed      <= 1'b0;
                   ctx         <= ctx_of(tok.hdr);
                   ctx_valid   <= 1'b1;
                   slice_first <= 1'b1;

@@ -550,6 +550,7 @@ module ids_bsr
               pic.mmco_arg0     <= mmco_arg0;
               pic.mmco_arg1     <= mmco_arg1;
             end
+            if (hdr_parsed && no_reference) pic.slice_count <= pic.slice_count + 16'd1;
             hdr_q.slice_num              <= slice_num_q;
             hdr_q.bank                   <= bank_q;
             hdr_q.slice_type             <= slice_type;

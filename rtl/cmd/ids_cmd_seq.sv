@@ -124,6 +124,7 @@ module ids_cmd_seq
   logic        [        1:0]       nal_ref_idc;
   logic                            idr;
   logic        [       15:0]       slice_count;
+  logic        [       15:0]       dropped;
   logic        [        7:0]       marking_flags;
   logic        [        3:0]       mmco_count;
   logic        [       11:0][ 2:0] mmco_op;
@@ -246,6 +247,7 @@ module ids_cmd_seq
       nal_ref_idc   <= '0;
       idr           <= 1'b0;
       slice_count   <= '0;
+      dropped       <= '0;
       marking_flags <= '0;
       mmco_count    <= '0;
       mmco_op       <= '0;
@@ -271,6 +273,7 @@ module ids_cmd_seq
         end
       end
       if (pic.col_done && pic.active) concealed <= pic.concealed_mbs;
+      if (pic.mbp_err[ERR_SLICE_DROP] && pic.active) dropped <= dropped + 16'd1;
     end
   end
 
@@ -303,7 +306,8 @@ module ids_cmd_seq
         beat_data[104+:4] = mmco_count;
       end
       4'd2: begin
-        beat_data[0+:16] = slice_count;
+        // ids_bsr counts every slice it serves, dropped ones included
+        beat_data[0+:16] = slice_count - dropped;
         beat_data[32+:MB_ADDR_W+1] = concealed;
         beat_data[64+:32] = cycles;
       end

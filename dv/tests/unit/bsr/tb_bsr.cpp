@@ -137,6 +137,7 @@ struct ExpSlice {
 
 struct Expect {
     std::vector<ExpSlice> slices;
+    size_t                closed = 0;  // slices without any reference
     unsigned              err = 0;
     bool                  have_status = false;
     Slice                 first;
@@ -211,7 +212,10 @@ static Expect expect_picture(const Picture &pic) {
             cov.swap += plain.list[1].size() > 1 && plain.list[0][0] == plain.list[1][1] &&
                         !(plain.list[0][0] == plain.list[1][0]);
         }
-        if (s.inter() && !ls.any_ref) continue;
+        if (s.inter() && !ls.any_ref) {
+            ex.closed++;
+            continue;
+        }
 
         ExpSlice e;
         int wm  = s.weight_mode(pic.params);
@@ -616,7 +620,8 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
     CHECK(next_slice == ex.slices.size(), "%s: %zu of %zu slices broadcast", label, next_slice, ex.slices.size());
     CHECK(bursts.empty(), "%s: reads outstanding at fe_done", label);
     CHECK(err_seen == expect_err, "%s: errors %03x, expected %03x", label, err_seen, expect_err);
-    CHECK(t->st_slice_count == ex.slices.size(), "%s: slice_count %d", label, t->st_slice_count);
+    // A slice without any reference is closed unbroadcast, and it counts
+    CHECK(t->st_slice_count == ex.slices.size() + ex.closed, "%s: slice_count %d", label, t->st_slice_count);
     if (ex.have_status) {
         const Slice &s = ex.first;
         CHECK(int32_t(t->st_poc_top) == ex.first_poc.top, "%s: status poc_top %d expected %d", label,

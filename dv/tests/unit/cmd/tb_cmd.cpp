@@ -128,6 +128,8 @@ const Layout slot_layout{{"valid", 1},    {"long_term", 1},  {"ref_top", 1},
 
 constexpr int NUM_SLOTS = 17;
 constexpr int NUM_ERR = 10;
+constexpr int UNIT_MBP = 2;
+constexpr int ERR_SLICE_DROP = 8;
 constexpr int ERR_AXI = 5;
 constexpr int ERR_REJECT = 6;
 
@@ -398,6 +400,7 @@ struct Status {
   uint32_t frame_num = 0, nal_ref_idc = 0, idr = 0, slices = 0, marking = 0, mmco_count = 0;
   uint32_t op[12] = {}, arg0[12] = {}, arg1[12] = {};
   uint32_t concealed = 0;
+  uint32_t dropped = 0;  // SLICE_DROP pulses from ids_mbp
 };
 
 struct Units {
@@ -484,6 +487,7 @@ struct Units {
       int cls = rng.below(NUM_ERR);
       int bit = unit * NUM_ERR + cls;
       t->unit_err |= 1ULL << bit;
+      if (unit == UNIT_MBP && cls == ERR_SLICE_DROP) status.dropped++;
       err_flags |= 1u << cls;
       err_counts[cls]++;
     }
@@ -786,7 +790,8 @@ void check_record(Bench& b, const Setup& s, bool rejected, uint32_t reason, uint
   CHECK(m.word(a + 0x18, 4) == (x.frame_num | (x.nal_ref_idc << 16) | (x.idr << 18)),
         "record pic info");
   CHECK(m.word(a + 0x1C, 4) == ((x.marking & 15) | (x.mmco_count << 8)), "record marking");
-  CHECK(m.word(a + 0x20, 4) == x.slices, "record slice count");
+  // Slices that ids_mbp dropped do not count
+  CHECK(m.word(a + 0x20, 4) == ((x.slices - x.dropped) & 0xFFFF), "record slice count");
   CHECK(m.word(a + 0x24, 4) == x.concealed, "record concealed");
   uint32_t cycles = static_cast<uint32_t>(m.word(a + 0x28, 4));
   CHECK(cycles > 0 && cycles < 100000, "record cycles %u", cycles);

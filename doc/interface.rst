@@ -648,8 +648,9 @@ ID           Reads                               Writes
 0x20..0x3F   reference fills, one ID per miss    not used
 ===========  ==================================  ===================================
 
-Each read ID and each write ID outside the frame write-back range has at most one
-transaction outstanding. Frame write-back uses its eight IDs in turn, 0x08 first
+The POC cycle table is part of the parameter block, and its one-beat reads use
+ID 0x00. Each read ID and each write ID outside the frame write-back range has at
+most one transaction outstanding. Frame write-back uses its eight IDs in turn, 0x08 first
 after a hardware reset and continuing across a soft reset, and has at most 16
 bursts outstanding. Responses with different IDs may return in any order.
 

@@ -603,8 +603,8 @@ also runs every check of section 3.
        disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
        reference model's decode: the frames must match, the block must not
        hang and must write only inside its buffers. All but
-       ``sg-slice-order`` and ``sg-no-reference`` also compare each status
-       record and the error counters with the model's status
+       ``sg-no-reference`` also compare each status record and the error
+       counters with the model's status
      - full
      - R6, F4, F5, S1
    * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (12 tests)
@@ -851,18 +851,14 @@ Each line gives the reason.
        ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
        modify their lists differently. Not yet analysed. Outside CI (full
        set).
-   * - Uncovered macroblocks and SLICE_COUNT
-     - The block conceals macroblocks that no slice covered, as the model
-       does, but reports no error class for them, so a picture that lost a
-       slice has RESULT without ERROR, and it counts dropped slices in
-       SLICE_COUNT. The Interface Specification, section 10, asks for
-       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10`` and
-       ``dmg-cavlc-29`` fail for these reasons alone. Their frames match.
-       ``sg-slice-order`` and ``sg-no-reference`` run without the model
-       status for the same reason. In ``sg-no-reference`` the block also
-       leaves out of SLICE_COUNT the P slice that it closes at its first
-       macroblock for want of a reference, which the specification counts
-       as a closed slice.
+   * - P or B slice without any reference
+     - ``ids_bsr`` closes such a slice without passing it on, so ``ids_mbp``
+       never sees its first macroblock. It conceals the slice's macroblocks
+       as a gap that no slice covered and flags MB_COUNT, where the Interface
+       Specification, section 10.2, and the model report REF_MISSING only.
+       ``sg-no-reference`` runs without the model status for this reason.
+       With ``--model-status`` it fails in picture 0 on ERR_FLAGS (0x084
+       against 0x080). Its frames, SLICE_COUNT and CONCEALED match.
    * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
      - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
        ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
@@ -880,12 +876,6 @@ Each line gives the reason.
        3, which points to state left over from a closed CABAC slice, and
        ``dmg-cabac-flip`` reports one concealed macroblock more than the
        model in picture 2. Not yet analysed.
-   * - ``sg-direct-poc1``
-     - In every picture of this POC type 1 stream the block issues a
-       one-beat read on byte stream ID 0x04 outside the picture's stream.
-       The address repeats with the ring entry, which fits the POC cycle
-       table at PARAM_ADDR + 0x200 read on a stream ID instead of IDs 0x00
-       to 0x03 (Interface Specification, section 8.2). The frames match.
    * - Constrained intra in MBAFF
      - Under constrained intra prediction x264 uses left-dependent intra
        modes beside an MBAFF pair of one intra and one inter macroblock,

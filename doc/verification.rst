@@ -848,11 +848,6 @@ Each line gives the reason.
        slices and cabac_zero_words, after three pictures that match. The
        ``ids_bsr`` unit test and the model check pass on the same case, so
        the cause lies behind the bit window. Outside CI (full set).
-   * - ``sg-listmod-spatial``
-     - The ``ids_cavlc`` checker assertion at line 112 of
-       ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
-       modify their lists differently. Not yet analysed. Outside CI (full
-       set).
    * - P or B slice without any reference
      - ``ids_bsr`` closes such a slice without passing it on, so ``ids_mbp``
        never sees its first macroblock. It conceals the slice's macroblocks
@@ -861,11 +856,6 @@ Each line gives the reason.
        ``sg-no-reference`` runs without the model status for this reason.
        With ``--model-status`` it fails in picture 0 on ERR_FLAGS (0x084
        against 0x080). Its frames, SLICE_COUNT and CONCEALED match.
-   * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
-     - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
-       ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
-       is moved past the picture end or repeated, as in
-       ``sg-listmod-spatial``. Not yet analysed.
    * - ``dmg-cabac-*``, ``sg-cabac-slice-drop``
      - The block hangs, with nothing outstanding on the AXI port, in a CABAC
        picture after a lost last slice of a B picture, a repeated slice, a

@@ -75,6 +75,7 @@ module ids_cavlc_chk
   // ==========================================================================
   logic               in_slice_q;
   logic [MB_ADDR_W:0] next_addr_q;
+  logic [MB_ADDR_W:0] start_addr_q;
   logic               slot_q;  // a commit not yet claimed by a record
   logic               pair_field_q;
   logic               mbaff_q;
@@ -89,9 +90,9 @@ module ids_cavlc_chk
     end else begin
       if (bits_start) begin
         a_start_idle : assert (!in_slice_q);
-        in_slice_q  <= 1'b1;
-        next_addr_q <= (MB_ADDR_W + 1)'(bits_hdr.first_mb);
-        mbaff_q     <= bits_hdr.mbaff_frame;
+        in_slice_q   <= 1'b1;
+        start_addr_q <= (MB_ADDR_W + 1)'(bits_hdr.first_mb);
+        mbaff_q      <= bits_hdr.mbaff_frame;
       end
       if (bits_done) begin
         a_done_in_slice : assert (in_slice_q);
@@ -106,6 +107,10 @@ module ids_cavlc_chk
         a_one_slot : assert (!slot_q);
         slot_q <= 1'b1;
       end
+
+      // The last record of a slice may still wait at the output when the
+      // next slice starts, so the order restarts at the SLICE_START record.
+      if (syn_fire && syn_kind == SYN_SLICE_START) next_addr_q <= start_addr_q;
 
       if (syn_fire && syn_kind == SYN_MB) begin
         // Every macroblock retires once, in decode order

@@ -338,7 +338,10 @@ average is above the target, and a run that does not complete fails because
 its figures cannot be measured. The throughput set is ``perf-large-qp22`` to
 ``perf-small-qp30``. The CABAC figure of 1.5 bins per cycle cannot be seen at
 the ports and is left to the CABAC unit test. ``perf-qp22-i`` reports the
-cycles per macroblock of QP 22 I pictures beside it.
+cycles per macroblock of QP 22 I pictures beside it. ``perf-cavlc-qp22``
+checks the large build's targets on the QP 22 picture set coded with CAVLC,
+and ``test-cavlc`` reports the CAVLC unit's cycles per coefficient on x264
+streams.
 
 6. Test plan
 ============
@@ -677,6 +680,11 @@ also runs every check of section 3.
        latency
      - later
      - R5, F1, F8, F9, F14
+   * - ``perf-cavlc-qp22``
+     - the QP 22 IBBP picture set of the throughput set coded with CAVLC,
+       against the large build's targets at fixed latency
+     - later
+     - R5, F9, F14
 
 6.4 Corner cases of the requirements
 ------------------------------------
@@ -686,8 +694,7 @@ below. The table also says what the earlier tests left out, which the tests
 of the stream generator's corner cases (``dv/streamgen/ids_sg_corner.cpp``)
 add. MBAFF edges between frame and field pairs, slice boundaries under
 disable_deblocking_filter_idc 2 included, are tested by ``sg-mbaff-mixed``,
-``sg-mbaff-deblock2`` and the ``mbaff-*`` tests, which fail until MBAFF
-deblocking is built (section 8).
+``sg-mbaff-deblock2`` and the ``mbaff-*`` tests.
 
 .. list-table::
    :header-rows: 1
@@ -803,30 +810,36 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - MBAFF in ``ids_dbf``
-     - Not built. Mixed frame and field edge filtering is missing, so
-       ``mbaff`` and ``mbaff-small`` stop on the ``ids_dbf`` raster-order
-       assertion. ``ids_mbp`` handles MBAFF I, P and B slices, direct
-       prediction included, and passes ``test-mbp`` on them. ``ids_ipr``
-       handles MBAFF pairs and matches the reference model's samples before
-       deblocking on MBAFF streams in its unit test (``test-ipr``), but has
-       not run at the top level beyond that assertion.
-       The 12 ``mbaff-*`` tests and the four ``sg-mbaff-*`` tests of the
-       full set stop on the same assertion in their first picture.
+   * - ``slices``
+     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
+       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
+       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
+       the order fault in ``ids_cavlc`` depends on downstream timing. It is
+       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
        600 and 1,000. Replacement is round robin, with no policy that keeps
        the current column band resident.
    * - CAVLC throughput
-     - 1.65 to 2.5 cycles per coefficient on x264 streams
-       (``test-cavlc``), against an aim of about one.
+     - 1.18 cycles per coefficient at QP 2, 1.30 at QP 18, 1.61 at QP 30 and
+       1.90 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
+       of about one. Each coeff_token, each total_zeros and each header
+       element still takes a cycle of its own, which dominates where blocks
+       carry few coefficients.
    * - Timing closure
      - Only the CABAC arithmetic engine has been synthesized, placed and
-       routed on ASAP7 (``make synth-unit``). No other unit has been timed.
-       Designers expect long paths in the CAVLC level decode, the ITQ shift
-       and saturate stage, the ``ids_ref`` tag compare and allocation, the
-       ``ids_axi`` read arbitration and the ``ids_mbp`` token FIFO fan-out.
+       routed on ASAP7 (``make synth-unit``). ``ids_cavlc_resid`` and
+       ``ids_cavlc_mb`` were synthesized alone and timed after floorplan
+       (``make synth-unit SYN_TARGET=floorplan``) with no negative setup
+       slack at the slow corner. Their longest path is the window to
+       advance length path of the parse stage, 1.28 ns of logic, but the
+       loop it closes through the ``ids_bsr`` window shifter has not been
+       timed, and ``ids_cavlc`` as a whole cannot be read by the flow
+       because its ports are interfaces. No other unit has been timed.
+       Designers expect long paths in the ITQ shift and saturate stage, the
+       ``ids_ref`` tag compare and allocation, the ``ids_axi`` read
+       arbitration and the ``ids_mbp`` token FIFO fan-out.
    * - Mutants
      - The table and runner exist (``make -f Makefile -f
        dv/mutants/mutants.mk mutants``), but the mutation run is not part of
@@ -837,6 +850,9 @@ Each line gives the reason.
        and M15 was shown equivalent by an eqy proof that is not committed.
        The ``ids_mbp`` test now sends such a record, and M18 is killed by
        ``test-mbp`` (``dv/mutants/run.sh M18``).
+       M09 and M21 left the table when ``ids_dbf`` was restructured for MBAFF,
+       because their lines are gone, so ``ids_dbf`` has no mutant until a
+       later draw adds rows.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

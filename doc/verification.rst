@@ -810,12 +810,6 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - ``slices``
-     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
-       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
-       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
-       the order fault in ``ids_cavlc`` depends on downstream timing. It is
-       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against

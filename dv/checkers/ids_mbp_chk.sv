@@ -177,6 +177,21 @@ module ids_mbp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     colr_need && colr_need_pair |-> !colr_need_addr[0]);
 
+  // A needed record arrives within a bound: a refetch of the ring takes a
+  // few hundred cycles even with slow memory, and a hang waits forever.
+  localparam int unsigned COLR_WAIT_MAX = 16384;
+  localparam int unsigned COLR_WAIT_W = $clog2(COLR_WAIT_MAX + 1);
+
+  logic [COLR_WAIT_W-1:0] colr_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !colr_need || colr_rec_valid) colr_wait <= '0;
+    else if (colr_wait != COLR_WAIT_W'(COLR_WAIT_MAX)) colr_wait <= colr_wait + 1'b1;
+  end
+
+  a_colr_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) colr_wait != COLR_WAIT_W'(COLR_WAIT_MAX));
+
   // Records once delivered stay staged while the same request is held, so
   // the bottom macroblock of a pair never waits for a refetch. The second
   // record matters in MBAFF frames only.

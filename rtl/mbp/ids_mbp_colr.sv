@@ -62,8 +62,11 @@ module ids_mbp_colr
   logic     [          1:0]                     st_free;
   logic     [          1:0]                     st_filling;
   logic     [          1:0]                     st_in_pair;
+  logic     [          1:0]                     st_hit;
+  logic     [          1:0]                     st_has_head;
   logic     [MB_ADDR_W-1:0]                     last_addr;
   logic                                         last_pair;
+  logic                                         last_valid;
   logic                                         loading;
   logic                                         load_sel;
   logic     [          3:0]                     load_beat;
@@ -78,6 +81,7 @@ module ids_mbp_colr
   logic                                         head_done;
   logic                                         head_live;
   logic                                         head_drop;
+  logic                                         head_staged;
   logic     [  MB_ADDR_W:0]                     cover_addr;
   logic                                         covers;
   logic                                         restart;
@@ -95,16 +99,23 @@ module ids_mbp_colr
   // ==========================================================================
   // The engine raises need for as long as it uses the record, so a staged
   // record below the address in need, or up to the last one needed while
-  // need is low, is finished with. In MBAFF frames the engine needs both
-  // records of the co-located pair, and the bottom macroblock needs them
-  // again, so a pair stays staged until a later address is needed. While a
-  // pair is needed any other staged record is free, because the two
-  // registers must hold the pair. A register is not matched until its last
-  // beat has landed, one cycle after the last RAM read.
+  // need is low, is finished with. Nothing counts as used before the first
+  // need of a picture. In MBAFF frames the engine needs both records of the
+  // co-located pair, and the bottom macroblock needs them again, so a pair
+  // stays staged until a later address is needed. While a pair is needed
+  // any other staged record is free, because the two registers must hold
+  // the pair. While a single record is needed and neither register holds
+  // it, both are free: after a restart to a lower address they may hold
+  // later records, and the needed one must find a register. A register is
+  // not matched until its last beat has landed, one cycle after the last
+  // RAM read.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       st_in_pair[i] = (st_slot[i] == need_slot) &&
           ((st_addr[i] == need_addr) || (st_addr[i] == need_addr + 1'b1));
+      st_hit[i] = st_valid[i] && (st_addr[i] == need_addr) && (st_slot[i] == need_slot);
+      st_has_head[i] = st_valid[i] && (st_addr[i] == ent_addr[head]) &&
+          (st_slot[i] == ent_slot[head]);
       st_filling[i] = (loading && (load_sel == 1'(i))) || (load_rd && (load_rd_sel == 1'(i)));
       st_match[i] = st_valid[i] && (st_addr[i] == need_addr) && (st_slot[i] == need_slot) &&
           !st_filling[i];
@@ -112,7 +123,9 @@ module ids_mbp_colr
           (st_slot[i] == need_slot) && !st_filling[i];
       if (!st_valid[i]) st_free[i] = 1'b1;
       else if (need && need_pair) st_free[i] = !st_in_pair[i];
-      else if (need) st_free[i] = (st_addr[i] < need_addr) || (st_slot[i] != need_slot);
+      else if (need)
+        st_free[i] = (st_addr[i] < need_addr) || (st_slot[i] != need_slot) || (st_hit == '0);
+      else if (!last_valid) st_free[i] = 1'b0;
       else if (last_pair) st_free[i] = st_addr[i] < last_addr;
       else st_free[i] = st_addr[i] <= last_addr;
     end
@@ -124,7 +137,9 @@ module ids_mbp_colr
   assign head_done = (count != 0) && (ent_beats[head][0] + ent_beats[head][1] == 4'd8);
   assign head_live  = !ent_stale[head] && !(need && ((ent_addr[head] < need_addr) ||
       (ent_slot[head] != need_slot)));
-  assign head_drop = head_done && !head_live;
+  // A record already staged is not staged twice.
+  assign head_staged = st_has_head != '0;
+  assign head_drop = head_done && (!head_live || head_staged);
   // With the top record of a pair staged, the stream need only cover the
   // bottom one, and a restart begins there so that the top is not staged
   // twice.
@@ -132,7 +147,7 @@ module ids_mbp_colr
   assign covers = active && (s_slot == need_slot) && (s_first <= cover_addr) &&
       (cover_addr < s_next + (MB_ADDR_W + 1)'(NREC));
   assign restart = need && !rec_valid && (st_filling == '0) && !covers && !issue_pending;
-  assign load_start = !loading && head_done && head_live && (st_free != '0);
+  assign load_start = !loading && head_done && head_live && !head_staged && (st_free != '0);
   assign pop = (!loading && head_drop) || (loading && (load_beat == 4'd7));
 
   // ==========================================================================
@@ -205,6 +220,7 @@ module ids_mbp_colr
       st_rec        <= '0;
       last_addr     <= '0;
       last_pair     <= 1'b0;
+      last_valid    <= 1'b0;
       loading       <= 1'b0;
       load_sel      <= 1'b0;
       load_beat     <= '0;
@@ -219,8 +235,9 @@ module ids_mbp_colr
     end else begin
       axi_err <= rd.rsp_valid && rd.rsp_err;
       if (need) begin
-        last_addr <= need_addr;
-        last_pair <= need_pair;
+        last_addr  <= need_addr;
+        last_pair  <= need_pair;
+        last_valid <= 1'b1;
       end
 
       // Stream control
@@ -229,6 +246,7 @@ module ids_mbp_colr
         st_valid  <= '0;
         last_addr <= '0;
         last_pair <= 1'b0;
+        last_valid <= 1'b0;
         ent_stale <= ent_busy;
       end else if (restart) begin
         active    <= 1'b1;

@@ -64,6 +64,7 @@ module ids_mbp_colr
   logic     [          1:0]                     st_in_pair;
   logic     [MB_ADDR_W-1:0]                     last_addr;
   logic                                         last_pair;
+  logic                                         last_valid;
   logic                                         loading;
   logic                                         load_sel;
   logic     [          3:0]                     load_beat;
@@ -99,7 +100,9 @@ module ids_mbp_colr
   // records of the co-located pair, and the bottom macroblock needs them
   // again, so a pair stays staged until a later address is needed. While a
   // pair is needed any other staged record is free, because the two
-  // registers must hold the pair. A register is not matched until its last
+  // registers must hold the pair. Until the first need of a picture no
+  // record is finished with, so a prefetched first record is not replaced
+  // before the engine asks for it. A register is not matched until its last
   // beat has landed, one cycle after the last RAM read.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -113,6 +116,7 @@ module ids_mbp_colr
       if (!st_valid[i]) st_free[i] = 1'b1;
       else if (need && need_pair) st_free[i] = !st_in_pair[i];
       else if (need) st_free[i] = (st_addr[i] < need_addr) || (st_slot[i] != need_slot);
+      else if (!last_valid) st_free[i] = 1'b0;
       else if (last_pair) st_free[i] = st_addr[i] < last_addr;
       else st_free[i] = st_addr[i] <= last_addr;
     end
@@ -205,6 +209,7 @@ module ids_mbp_colr
       st_rec        <= '0;
       last_addr     <= '0;
       last_pair     <= 1'b0;
+      last_valid    <= 1'b0;
       loading       <= 1'b0;
       load_sel      <= 1'b0;
       load_beat     <= '0;
@@ -219,17 +224,19 @@ module ids_mbp_colr
     end else begin
       axi_err <= rd.rsp_valid && rd.rsp_err;
       if (need) begin
-        last_addr <= need_addr;
-        last_pair <= need_pair;
+        last_addr  <= need_addr;
+        last_pair  <= need_pair;
+        last_valid <= 1'b1;
       end
 
       // Stream control
       if (pic_start) begin
-        active    <= 1'b0;
-        st_valid  <= '0;
-        last_addr <= '0;
-        last_pair <= 1'b0;
-        ent_stale <= ent_busy;
+        active     <= 1'b0;
+        st_valid   <= '0;
+        last_addr  <= '0;
+        last_pair  <= 1'b0;
+        last_valid <= 1'b0;
+        ent_stale  <= ent_busy;
       end else if (restart) begin
         active    <= 1'b1;
         s_slot    <= need_slot;

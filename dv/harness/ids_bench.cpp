@@ -38,7 +38,9 @@ Bench::Bench(bool small_build, const MemoryConfig &config, uint64_t seed, Report
   context_.reset(new VerilatedContext);
   context_->randReset(2);
   context_->randSeed(int(seed & 0x7FFFFFFF));
-  context_->assertOn(true);
+  // Registers hold random values until the first reset edge, so the bound
+  // checkers start once that edge has passed.
+  context_->assertOn(false);
   context_->fatalOnError(false);
   top_.reset(new Vids_top(context_.get(), "ids_top"));
   top_->clk   = 0;
@@ -143,6 +145,7 @@ void Bench::tick() {
   top_->clk = 1;
   context_->timeInc(1);
   top_->eval();
+  if (!context_->assertOn()) context_->assertOn(true);
   memory.clock();
   cycle++;
   if (context_->gotError() || context_->gotFinish()) throw SimulationStopped{cycle};

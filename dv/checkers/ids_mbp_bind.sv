@@ -40,7 +40,9 @@ bind ids_mbp ids_mbp_chk #(
     .colr_st_valid (u_colr.st_valid),
     .colr_st_addr  (u_colr.st_addr),
     .colr_st_slot  (u_colr.st_slot),
-    .concealed_mbs (pic.concealed_mbs)
+    .concealed_mbs (pic.concealed_mbs),
+    .marker_valid  (marker_valid),
+    .marker_busy   (marker_busy)
 );
 
 bind ids_mbp ids_rd_if_chk u_mbp_col_rd_chk (

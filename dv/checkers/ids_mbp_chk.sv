@@ -42,7 +42,9 @@ module ids_mbp_chk
     input logic                  [           1:0]                     colr_st_valid,
     input logic                  [           1:0][MB_ADDR_W-1:0]      colr_st_addr,
     input logic                  [           1:0][   SLOT_W-1:0]      colr_st_slot,
-    input logic                  [   MB_ADDR_W:0]                     concealed_mbs
+    input logic                  [   MB_ADDR_W:0]                     concealed_mbs,
+    input logic                                                       marker_valid,
+    input logic                                                       marker_busy
 );
 
   logic [MB_ADDR_W:0] pic_mbs;
@@ -51,6 +53,12 @@ module ids_mbp_chk
     if (!rst_n) pic_mbs <= '0;
     else if (pic_start) pic_mbs <= (MB_ADDR_W + 1)'(width_mbs * height_mbs);
   end
+
+  // ==========================================================================
+  // Slice end markers
+  // ==========================================================================
+  a_marker_single :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_valid |-> !marker_busy);
 
   // ==========================================================================
   // Output handshakes

@@ -95,9 +95,11 @@ module ids_mbp
   logic     eng_idle;
   err_vec_t ctl_err;
 
-  // A slice bank is released only once its last result has left the engine,
-  // so the slice end marker follows every partition of the slice.
+  // A slice bank is released only once its last result has left the engine
+  // and the previous marker has left ids_mbp_out, so the slice end marker
+  // follows every partition of the slice and no marker overwrites another.
   logic     eng_drained;
+  logic     marker_busy;
   logic     marker_valid;
   logic     marker_bank;
   logic     marker_last;
@@ -172,7 +174,7 @@ module ids_mbp
   logic [MB_ADDR_W:0] pic_mbs;
 
   assign res_ready   = out_ready && colw_ready;
-  assign eng_drained = eng_idle && !res_valid;
+  assign eng_drained = eng_idle && !res_valid && !marker_valid && !marker_busy;
 
   ids_mbp_out u_out (
       .clk         (clk),
@@ -183,6 +185,7 @@ module ids_mbp
       .marker_valid(marker_valid),
       .marker_bank (marker_bank),
       .marker_last (marker_last),
+      .marker_busy (marker_busy),
       .itq_info    (itq_info),
       .ipr_info    (ipr_info),
       .dbf_info    (dbf_info),

@@ -14,6 +14,7 @@ module ids_mbp_out
     input  logic              marker_valid,
     input  logic              marker_bank,
     input  logic              marker_last,
+    output logic              marker_busy,
            ids_mbinfo_if.src  itq_info,
            ids_mbinfo_if.src  ipr_info,
            ids_dbfinfo_if.src dbf_info,
@@ -234,6 +235,7 @@ module ids_mbp_out
   assign done      = cur_valid && (info_sent || info_push) && (dbf_sent || dbf_push) &&
       (parts_sent || (part_push && part_d.mb_last));
   assign res_ready = (!cur_valid || done) && !mk_pending;
+  assign marker_busy = mk_pending;
 
   // The FIFO occupancy is not needed.
   /* verilator lint_off PINCONNECTEMPTY */

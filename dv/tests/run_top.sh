@@ -55,7 +55,9 @@ run_one() {
       echo "FAIL $name: $stream or its expected output is missing (make streams-check)"
       return
     fi
-    ffmpeg -nostdin -hide_banner -debug mb_type -i "$stream" -f null - 2> "$types"
+    # Rows that share a stream run in parallel, so the log is renamed into place
+    ffmpeg -nostdin -hide_banner -debug mb_type -i "$stream" -f null - 2> "$types.$name.tmp"
+    mv -f "$types.$name.tmp" "$types"
   fi
   set -- "${@//@STREAMGEN@/$sgstreams}"
 

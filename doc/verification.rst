@@ -196,6 +196,15 @@ timing modes are listed below. All random choices come from the seed.
    * - ``--in-order``
      - responses in issue order
 
+The seed also sets the random initial values of the RTL registers. The bound
+checkers start after the first clock edge of the hardware reset, because
+until then every register, ``core_rst_n`` included, holds its random initial
+value. The rows named ``-s`` with a number in ``dv/tests/top_tests.txt`` (full
+set) repeat a test at the seed that found a fault: ``sg-listmod-temporal-s3``
+and ``bframes-spatial-s2`` hung in a B picture on the co-located prefetch in
+``ids_mbp``, and ``weightb-implicit-s4`` and ``-s5`` stopped at cycle 1 on
+the ``ids_bsr`` checker before the checkers waited for reset.
+
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
 dropped.
@@ -810,12 +819,6 @@ Each line gives the reason.
        ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
        ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
        cycle and byte targets are not measured at the top level.
-   * - ``slices``
-     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
-       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
-       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
-       the order fault in ``ids_cavlc`` depends on downstream timing. It is
-       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -853,17 +856,24 @@ Each line gives the reason.
        M09 and M21 left the table when ``ids_dbf`` was restructured for MBAFF,
        because their lines are gone, so ``ids_dbf`` has no mutant until a
        later draw adds rows.
+   * - Harness seed sweep
+     - The B, direct, weighting and MBAFF rows of the full and later sets ran
+       at harness seeds 2 to 6 on their own build, except ``mbaff``,
+       ``sg-listmod-spatial`` and ``sg-direct-poc1``, which fail at every
+       seed for the reasons listed here. After the co-located prefetch fix
+       every large build row except the MBAFF ones passed at all five seeds,
+       and ``sg-direct-poc0-small`` and ``mbaff-cavlc-temporal`` passed at the
+       seeds run. The large build MBAFF rows ran before that fix at seeds 2, 3
+       and 6 and passed, except ``mbaff-colocated-rows``,
+       ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the
+       ``sg-mbaff`` rows, which were not reached. The other small build rows
+       were not run at these seeds.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - ``sg-cabac-zero-words``
-     - The block hangs in the first B picture of this CABAC stream with two
-       slices and cabac_zero_words, after three pictures that match. The
-       ``ids_bsr`` unit test and the model check pass on the same case, so
-       the cause lies behind the bit window. Outside CI (full set).
    * - ``sg-listmod-spatial``
      - The ``ids_cavlc`` checker assertion ``a_mb_order`` fires in picture
        2, a B picture whose slices modify their lists differently. Not yet
@@ -891,11 +901,11 @@ Each line gives the reason.
        tests and ``sg-cabac-slice-drop`` drop a slice, which the entropy
        decoder must not parse (Idstein-AVCD Decoder Architecture, section
        7). A dropped CABAC slice is also flagged as SYNTAX or CABAC_TERM
-       besides SLICE_DROP. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` hang
-       in picture 6, an undamaged B picture, after damaged B pictures 2 and
-       3, which points to state left over from a closed CABAC slice, and
+       besides SLICE_DROP. ``dmg-cabac-15`` no longer hangs but reports
+       picture 3 as decoded without error where the model reports an error.
        ``dmg-cabac-flip`` reports one concealed macroblock more than the
-       model in picture 2. Not yet analysed.
+       model in picture 2, and then the ``ids_itq`` checker assertion
+       ``a_close_alone`` fires. Not yet analysed.
    * - ``sg-direct-poc1``
      - In every picture of this POC type 1 stream the block issues a
        one-beat read on byte stream ID 0x04 outside the picture's stream.

@@ -88,8 +88,8 @@ The tests below pass on this revision.
 | Set | Result | Make target |
 |---|---|---|
 | Unit tests of every unit, top-level default set, reference model check, project-written streams | 17 passed, 0 failed, 1 expected failure (`test-mbp-trace-small-wide`) | `make test` |
-| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four | 27 of 28 (`slices` is a known issue) | `make test-top` |
-| Top-level full set: project-written streams, damaged streams, corner cases, MBAFF | 52 of 84 at the last full run; its 16 MBAFF tests, run one by one on this revision, pass since | `make test-top-full` |
+| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four | 28 of 28 | `make test-top` |
+| Top-level full set: project-written streams, damaged streams, corner cases, MBAFF | 52 of 84 at the last full run; its 16 MBAFF tests and its four harness seed rows, run one by one, pass since | `make test-top-full` |
 | Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096 | every case except the small build past 16 columns (`mbaff` and `mbaff-small` run one by one on this revision) | `make test-top-later` |
 | Reference model against ffmpeg, MBAFF included | 56 of 56 streams | `make model-check` |
 

@@ -63,6 +63,9 @@ module ids_cavlc_slice
 
     // Syntax record pushes
     input  logic                     syn_free,
+    input  logic                     syn_busy,
+    input  logic                     rec_fire,
+    input  logic     [MB_ADDR_W-1:0] rec_addr,
     output logic                     push_skip,
     output logic     [MB_ADDR_W-1:0] skip_addr,
     output logic                     skip_field,
@@ -99,6 +102,7 @@ module ids_cavlc_slice
   logic        [  MB_ADDR_W:0] pic_size_q;
   logic        [  MB_ADDR_W:0] curr_q;
   logic        [  MB_ADDR_W:0] pic_next_q;
+  logic                        end_sent_q;
   logic        [         16:0] skip_left_q;
   logic                        pair_field_q;  // flag of the current MBAFF pair
   logic                        hold_q;  // skipped top macroblock awaiting its flag
@@ -220,7 +224,7 @@ module ids_cavlc_slice
       S_CLOSE: begin
         if (!mb_slot_busy) begin
           if (hold_q) push_held = syn_free;
-          else push_end = syn_free && nb_free && (close_err_q != '0);
+          else push_end = syn_free && nb_free && (close_err_q != '0) && !end_sent_q;
         end
       end
 
@@ -299,8 +303,10 @@ module ids_cavlc_slice
 
         S_NEXT: if (win_ok) state_q <= (avail == '0) ? S_CLOSE : i_slice ? S_MB_START : S_SKIP_RUN;
 
+        // The slice closes once its last record has been taken, because
+        // ids_bsr moves on to the next slice header at the close.
         S_CLOSE: begin
-          if (!mb_slot_busy && !hold_q && nb_free && (push_end || close_err_q == '0))
+          if (!mb_slot_busy && !hold_q && nb_free && !syn_busy && (end_sent_q || close_err_q == '0))
             state_q <= S_DONE;
           if (push_held) hold_q <= 1'b0;
         end
@@ -316,12 +322,17 @@ module ids_cavlc_slice
   end
 
   // ==========================================================================
-  // First macroblock address not decoded in the picture
+  // Address after the last macroblock record of the picture
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) pic_next_q <= '0;
     else if (pic_start) pic_next_q <= '0;
-    else if (state_q == S_DONE && curr_q > pic_next_q) pic_next_q <= curr_q;
+    else if (rec_fire) pic_next_q <= (MB_ADDR_W + 1)'(rec_addr) + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == S_DONE) end_sent_q <= 1'b0;
+    else if (push_end) end_sent_q <= 1'b1;
   end
 
   // ==========================================================================

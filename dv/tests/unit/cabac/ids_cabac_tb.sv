@@ -10,34 +10,35 @@ module ids_cabac_tb
     input logic clk,
     input logic rst_n,
 
-    // Picture parameters that the decoder reads
+    // Picture start and the parameters that the decoder reads
+    input logic            pic_start,
     input logic [MB_X_W:0] width_mbs,
     input logic [MB_Y_W:0] height_mbs,
     input logic            transform_8x8_mode,
     input logic            direct_8x8_inference,
 
     // Slice header fields
-    input  logic [SLICE_NUM_W-1:0]      hdr_slice_num,
-    input  logic [              1:0]    hdr_slice_type,
-    input  logic [  MB_ADDR_W-1:0]      hdr_first_mb,
-    input  logic                        hdr_mbaff,
-    input  logic [              4:0]    hdr_num_ref_l0_minus1,
-    input  logic [              4:0]    hdr_num_ref_l1_minus1,
-    input  logic [              1:0]    hdr_cabac_init_idc,
-    input  logic [              5:0]    hdr_slice_qp,
+    input  logic [       SLICE_NUM_W-1:0] hdr_slice_num,
+    input  logic [                   1:0] hdr_slice_type,
+    input  logic [         MB_ADDR_W-1:0] hdr_first_mb,
+    input  logic                          hdr_mbaff,
+    input  logic [                   4:0] hdr_num_ref_l0_minus1,
+    input  logic [                   4:0] hdr_num_ref_l1_minus1,
+    input  logic [                   1:0] hdr_cabac_init_idc,
+    input  logic [                   5:0] hdr_slice_qp,
     output logic [$bits(slice_hdr_t)-1:0] hdr_bits,
 
     // Bit window
-    input  logic           bits_start,
-    input  logic           bits_valid,
-    input  logic [   63:0] bits_window,
-    input  logic [    6:0] bits_avail,
-    input  logic [    2:0] bits_byte_phase,
-    output logic           bits_advance,
-    output logic [    5:0] bits_advance_len,
-    output logic           bits_done,
+    input  logic               bits_start,
+    input  logic               bits_valid,
+    input  logic [       63:0] bits_window,
+    input  logic [        6:0] bits_avail,
+    input  logic [        2:0] bits_byte_phase,
+    output logic               bits_advance,
+    output logic [        5:0] bits_advance_len,
+    output logic               bits_done,
     output logic [NUM_ERR-1:0] bits_done_err,
-    input  logic           bits_pic_end,
+    input  logic               bits_pic_end,
 
     // Syntax records
     output logic                          syn_valid,
@@ -57,14 +58,14 @@ module ids_cabac_tb
     input  logic [$bits(nb_ctx_t)-1:0] nb_rsp,
 
     // Residual buffer
-    output logic                     coef_wr_valid,
-    input  logic                     coef_wr_ready,
-    output logic [      CHUNK_W-1:0] coef_wr_chunk,
+    output logic                      coef_wr_valid,
+    input  logic                      coef_wr_ready,
+    output logic [       CHUNK_W-1:0] coef_wr_chunk,
     output logic [$bits(chunk_t)-1:0] coef_wr_data,
-    output logic                     coef_commit,
-    output logic [   NUM_CHUNKS-1:0] coef_commit_mask,
-    output logic                     coef_commit_pcm,
-    output logic                     coef_discard,
+    output logic                      coef_commit,
+    output logic [    NUM_CHUNKS-1:0] coef_commit_mask,
+    output logic                      coef_commit_pcm,
+    output logic                      coef_discard,
 
     output logic [NUM_ERR-1:0] err,
 
@@ -85,7 +86,7 @@ module ids_cabac_tb
   slice_hdr_t hdr;
 
   always_comb begin
-    pic.start = 1'b0;
+    pic.start = pic_start;
     pic.active = 1'b1;
     pic.params = '0;
     pic.params.width_mbs = width_mbs;

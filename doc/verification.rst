@@ -858,15 +858,16 @@ Each line gives the reason.
    * - Harness seed sweep
      - The B, direct, weighting and MBAFF rows of the full and later sets ran
        at harness seeds 2 to 6 on their own build, except ``mbaff``,
-       ``sg-listmod-spatial`` and ``sg-direct-poc1``, which fail at every
-       seed for the reasons listed here. After the co-located prefetch fix
-       every large build row except the MBAFF ones passed at all five seeds,
-       and ``sg-direct-poc0-small`` and ``mbaff-cavlc-temporal`` passed at the
-       seeds run. The large build MBAFF rows ran before that fix at seeds 2, 3
-       and 6 and passed, except ``mbaff-colocated-rows``,
-       ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the
-       ``sg-mbaff`` rows, which were not reached. The other small build rows
-       were not run at these seeds.
+       ``sg-listmod-spatial`` and ``sg-direct-poc1``, which failed at every
+       seed before. After the co-located prefetch fix every large build row
+       except the MBAFF ones passed at all five seeds, as did
+       ``sg-direct-poc0-small`` and ``bframes-temporal``, and
+       ``mbaff-cavlc-temporal`` (seeds 2 to 5) and ``mbaff-colocated-rows``
+       (seeds 2 to 5) passed. The other large build MBAFF rows ran before
+       that fix at seeds 2, 3 and 6 and passed, except
+       ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the ``sg-mbaff``
+       rows, which were not reached. The other small build MBAFF rows were
+       not run at these seeds.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

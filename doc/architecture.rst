@@ -474,6 +474,16 @@ outer-column blocks of all four rows, which is why the record keeps all sixteen
 blocks. The prefetcher keeps both records of a pair staged until a later pair
 is needed, so the bottom macroblock reuses them without a refetch.
 
+Two staging registers hand records to the engine. A staged record counts as
+used once a later address is needed, or, while nothing is needed, once its
+address has been needed; before the first need of a picture no record counts
+as used, so the prefetched record of the first macroblock waits for it. While
+a single record is needed and neither register holds it, both registers are
+free, so a restart to a lower address, after a refetch or a dropped record,
+always finds a register. A record already staged is dropped from the ring
+instead of being staged twice, which keeps the two registers distinct for a
+pair.
+
 Temporal direct reads DistScaleFactor from a table that ``ids_mbp`` builds at
 the start of each B slice, one entry a cycle. It holds 16 entries indexed by
 frame refIdxL0, and in MBAFF slices 64 more indexed by parity and field

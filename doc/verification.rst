@@ -196,6 +196,14 @@ timing modes are listed below. All random choices come from the seed.
    * - ``--in-order``
      - responses in issue order
 
+The seed also sets the random initial values of the RTL registers. The bound
+checkers start when the first hardware reset ends, because until then the
+registers, ``core_rst_n`` included, may hold their random initial values. The rows named ``-s`` with a number in ``dv/tests/top_tests.txt`` (full
+set) repeat a test at the seed that found a fault: ``sg-listmod-temporal-s3``
+and ``bframes-spatial-s2`` hung in a B picture on the co-located prefetch in
+``ids_mbp``, and ``weightb-implicit-s4`` and ``-s5`` stopped at cycle 1 on
+the ``ids_bsr`` checker before the checkers waited for reset.
+
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
 dropped.
@@ -847,32 +855,31 @@ Each line gives the reason.
        M09 and M21 left the table when ``ids_dbf`` was restructured for MBAFF,
        because their lines are gone, so ``ids_dbf`` has no mutant until a
        later draw adds rows.
+   * - Harness seed sweep
+     - The B, direct, weighting and MBAFF rows of the full and later sets ran
+       at harness seeds 2 to 6 on their own build, except ``mbaff``,
+       ``sg-listmod-spatial`` and ``sg-direct-poc1``, which failed at every
+       seed before. After the co-located prefetch fix every large build row
+       except the MBAFF ones passed at all five seeds, as did
+       ``sg-direct-poc0-small`` and ``bframes-temporal``, and
+       ``mbaff-cavlc-temporal`` (seeds 2 to 5) and ``mbaff-colocated-rows``
+       (seeds 2 to 5) passed. The other large build MBAFF rows ran before
+       that fix at seeds 2, 3 and 6 and passed, except
+       ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the ``sg-mbaff``
+       rows, which were not reached. The other small build MBAFF rows were
+       not run at these seeds.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - Co-located prefetch at the start of a picture
-     - While need is low, ``ids_mbp_colr`` treats a staged record at or below
-       the last needed address as used, and that address restarts at zero
-       with every picture. The record of macroblock 0 can therefore be
-       dropped from staging before its first need, and the restart that
-       follows can leave both staging registers holding later records, so
-       the engine waits forever. ``dmg-cabac-trunc`` and ``dmg-cabac-flip``
-       hang this way in picture 3, a CABAC B picture, and
-       ``sg-cabac-zero-words`` hangs in picture 5, a B picture, most likely
-       for the same reason (not traced on this revision). Holding staged records
-       until the first need of the picture cured these hangs and
-       ``sg-cabac-zero-words`` on the staging logic before its MBAFF pair
-       rework, but on the reworked logic it stalls the ``test-mbp`` seed 1
-       run in picture 22, so it is not applied.
    * - ``dmg-cabac-flip``, ``dmg-cabac-16``
      - The ``ids_itq`` checker assertion a_close_alone fires, a residual slot
        committed or discarded in a cycle with a chunk write, when a CABAC
        slice closes on an error: in picture 8 of ``dmg-cabac-flip``, an I
-       picture with a flipped bit (reached only with the co-located fix
-       above), and in picture 7 of ``dmg-cabac-16``, a B picture with a
+       picture with a flipped bit (reached since the co-located prefetch
+       keeps record 0 until its first need), and in picture 7 of ``dmg-cabac-16``, a B picture with a
        truncated slice. The suspect is the error close of ``ids_cabac``. Not
        yet analysed. ``dmg-cabac-flip`` also reports one concealed
        macroblock more than the model in picture 2.

@@ -117,10 +117,12 @@ module ids_axi_rd_chk
     end
   end
 
-  function automatic logic id_of_client(input logic [1:0] client, input logic [AXI_ID_W-1:0] id);
+  // The POC cycle-table read of ids_bsr (tag 4) is a set-up read on ID 0x00
+  function automatic logic id_of_client(input logic [1:0] client, input logic [4:0] tag,
+                                        input logic [AXI_ID_W-1:0] id);
     case (client)
       2'd0:    return id[5:2] == 4'h0;
-      2'd1:    return id[5:2] == 4'h1;
+      2'd1:    return (tag == 5'd4) ? id == '0 : id[5:2] == 4'h1;
       2'd2:    return id[5:4] == 2'b01;
       default: return id[5] == 1'b1;
     endcase
@@ -148,7 +150,7 @@ module ids_axi_rd_chk
 
   a_id_range :
   assert property (@(posedge clk) disable iff (!live) ar_fire |-> id_of_client(
-      queue_client[0], arid
+      queue_client[0], queue_tag[0], arid
   ));
 
   // ==========================================================================

@@ -226,10 +226,12 @@ module ids_axi_rd_formal
   // ==========================================================================
   // Properties
   // ==========================================================================
-  function automatic logic id_of_client(input logic [1:0] client, input logic [AXI_ID_W-1:0] id);
+  // The POC cycle-table read of ids_bsr (tag 4) is a set-up read on ID 0x00
+  function automatic logic id_of_client(input logic [1:0] client, input logic [4:0] tag,
+                                        input logic [AXI_ID_W-1:0] id);
     case (client)
       2'd0:    return id[5:2] == 4'h0;
-      2'd1:    return id[5:2] == 4'h1;
+      2'd1:    return (tag == 5'd4) ? id == '0 : id[5:2] == 4'h1;
       2'd2:    return id[5:4] == 2'b01;
       default: return id[5] == 1'b1;
     endcase
@@ -242,7 +244,7 @@ module ids_axi_rd_formal
         p_id_once : assert (!ar_fire || !open[arid]);
         p_issue_granted : assert (!ar_fire || queued != '0);
         p_queue_bound : assert (queued <= 3'd2);
-        p_id_range : assert (!ar_fire || id_of_client(queue_client[0], arid));
+        p_id_range : assert (!ar_fire || id_of_client(queue_client[0], queue_tag[0], arid));
       end
       if (SET == SET_LIMIT) begin
         p_read_limit : assert (reads <= 7'(MAX_OUT) && reads + 7'(queued) <= 7'(MAX_OUT));

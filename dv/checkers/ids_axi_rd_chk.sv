@@ -148,6 +148,10 @@ module ids_axi_rd_chk
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!live) queued <= 3'd2);
 
+  // Responses on set-up IDs are told apart by tag, so ids_cmd keeps below 4
+  a_cmd_tags :
+  assert property (@(posedge clk) disable iff (!live) req_valid[0] |-> req_tag[0] < 5'd4);
+
   a_id_range :
   assert property (@(posedge clk) disable iff (!live) ar_fire |-> id_of_client(
       queue_client[0], queue_tag[0], arid

@@ -214,6 +214,7 @@ module ids_axi_rd_formal
   always_comb begin
     if (rst_n) begin
       e_read_open : assume (!rvalid || open[rid]);
+      e_cmd_tags : assume (req_tag[0] < 5'd4);
       e_col_tags : assume (req_tag[2] < 5'd4);
       e_ref_tags : assume (req_tag[3] < 5'd4);
       if (SET == SET_PROGRESS) begin

@@ -15,9 +15,11 @@ rtl/if/ids_resid_if.sv
 rtl/if/ids_pred_if.sv
 rtl/if/ids_recon_if.sv
 rtl/if/ids_pix_if.sv
+rtl/if/ids_spill_if.sv
 rtl/common/ids_fifo.sv
 rtl/common/ids_ram_1r1w.sv
 rtl/common/ids_ram_1rw.sv
+rtl/common/ids_line_store.sv
 -f rtl/cmd/cmd.f
 -f rtl/bsr/bsr.f
 -f rtl/cavlc/cavlc.f

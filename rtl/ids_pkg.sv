@@ -37,7 +37,8 @@ package ids_pkg;
   // ==========================================================================
   localparam logic [AXI_ID_W-1:0] AXI_ID_CMD_BASE = 6'h00;  // 0x00..0x07
   localparam logic [AXI_ID_W-1:0] AXI_ID_WB_BASE = 6'h08;  // 0x08..0x0f
-  localparam logic [AXI_ID_W-1:0] AXI_ID_COL_BASE = 6'h10;  // 0x10..0x1f
+  localparam logic [AXI_ID_W-1:0] AXI_ID_COL_BASE = 6'h10;  // 0x10..0x17
+  localparam logic [AXI_ID_W-1:0] AXI_ID_SPILL_BASE = 6'h18;  // 0x18..0x1f
   localparam logic [AXI_ID_W-1:0] AXI_ID_REF_BASE = 6'h20;  // 0x20..0x3f
 
   // ==========================================================================
@@ -79,10 +80,28 @@ package ids_pkg;
     return is_small ? 2 : 4;
   endfunction
 
-  // Line stores of the small build hold this many MB columns until the
-  // row spill engine backs them.
+  // On-chip columns of each line store. The small build keeps a window and
+  // spills the rest of the row.
   function automatic int unsigned line_store_mbs(input bit is_small);
     return is_small ? 16 : 256;
+  endfunction
+
+  // ==========================================================================
+  // Row spill
+  // ==========================================================================
+  localparam int unsigned SPILL_STORES = 4;  // nbr, nbctx, ipr, dbf
+  localparam int unsigned SPILL_MAX_BEATS = 16;  // longest burst
+  localparam int unsigned SPILL_STORE_BYTES = 512;  // per MB column and store
+
+  // Column slot of a record, a power of two of beats
+  function automatic int unsigned spill_stride(input int unsigned rec_beats);
+    return (rec_beats <= 1) ? 1 : (rec_beats <= 2) ? 2 : (rec_beats <= 4) ? 4 :
+        (rec_beats <= 8) ? 8 : 16;
+  endfunction
+
+  // Columns in one full spill burst
+  function automatic int unsigned spill_burst_cols(input int unsigned rec_beats);
+    return SPILL_MAX_BEATS / spill_stride(rec_beats);
   endfunction
 
   // ==========================================================================

@@ -88,7 +88,7 @@ module ids_dbf_chk
 
   a_line_store_width :
   assert property (@(posedge clk) disable iff (!rst_n)
-      info_valid && info_ready |-> 32'(info_info.mb_x) < line_store_mbs(
+      info_valid && info_ready |-> 32'(info_info.mb_x) < max_width_mbs(
       SMALL
   ));
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// ids_axi.sv : AXI4 manager, arbitration and frame write-back
+// ids_axi.sv : AXI4 manager, arbitration, write-back and row spill
 // ============================================================================
 
 module ids_axi
@@ -7,54 +7,58 @@ module ids_axi
 #(
     parameter bit SMALL = 1'b0
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             core_rst_n,
-           ids_pic_if.axi                    pic,
-           ids_rd_if.server                  cmd_rd,
-           ids_wr_if.server                  cmd_wr,
-           ids_rd_if.server                  bsr_rd,
-           ids_rd_if.server                  col_rd,
-           ids_wr_if.server                  col_wr,
-           ids_rd_if.server                  ref_rd,
-           ids_pix_if.dst                    wb,
-    output logic            [  AXI_ID_W-1:0] m_axi_awid,
-    output logic            [    ADDR_W-1:0] m_axi_awaddr,
-    output logic            [           7:0] m_axi_awlen,
-    output logic            [           2:0] m_axi_awsize,
-    output logic            [           1:0] m_axi_awburst,
-    output logic                             m_axi_awlock,
-    output logic            [           3:0] m_axi_awcache,
-    output logic            [           2:0] m_axi_awprot,
-    output logic            [           3:0] m_axi_awqos,
-    output logic                             m_axi_awvalid,
-    input  logic                             m_axi_awready,
-    output logic            [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic            [AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                             m_axi_wlast,
-    output logic                             m_axi_wvalid,
-    input  logic                             m_axi_wready,
-    input  logic            [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic            [           1:0] m_axi_bresp,
-    input  logic                             m_axi_bvalid,
-    output logic                             m_axi_bready,
-    output logic            [  AXI_ID_W-1:0] m_axi_arid,
-    output logic            [    ADDR_W-1:0] m_axi_araddr,
-    output logic            [           7:0] m_axi_arlen,
-    output logic            [           2:0] m_axi_arsize,
-    output logic            [           1:0] m_axi_arburst,
-    output logic                             m_axi_arlock,
-    output logic            [           3:0] m_axi_arcache,
-    output logic            [           2:0] m_axi_arprot,
-    output logic            [           3:0] m_axi_arqos,
-    output logic                             m_axi_arvalid,
-    input  logic                             m_axi_arready,
-    input  logic            [  AXI_ID_W-1:0] m_axi_rid,
-    input  logic            [AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic            [           1:0] m_axi_rresp,
-    input  logic                             m_axi_rlast,
-    input  logic                             m_axi_rvalid,
-    output logic                             m_axi_rready
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                core_rst_n,
+           ids_pic_if.axi                       pic,
+           ids_rd_if.server                     cmd_rd,
+           ids_wr_if.server                     cmd_wr,
+           ids_rd_if.server                     bsr_rd,
+           ids_rd_if.server                     col_rd,
+           ids_wr_if.server                     col_wr,
+           ids_rd_if.server                     ref_rd,
+           ids_pix_if.dst                       wb,
+           ids_spill_if.engine                  nbr_spill,
+           ids_spill_if.engine                  nbctx_spill,
+           ids_spill_if.engine                  ipr_spill,
+           ids_spill_if.engine                  dbf_spill,
+    output logic               [  AXI_ID_W-1:0] m_axi_awid,
+    output logic               [    ADDR_W-1:0] m_axi_awaddr,
+    output logic               [           7:0] m_axi_awlen,
+    output logic               [           2:0] m_axi_awsize,
+    output logic               [           1:0] m_axi_awburst,
+    output logic                                m_axi_awlock,
+    output logic               [           3:0] m_axi_awcache,
+    output logic               [           2:0] m_axi_awprot,
+    output logic               [           3:0] m_axi_awqos,
+    output logic                                m_axi_awvalid,
+    input  logic                                m_axi_awready,
+    output logic               [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic               [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                                m_axi_wlast,
+    output logic                                m_axi_wvalid,
+    input  logic                                m_axi_wready,
+    input  logic               [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic               [           1:0] m_axi_bresp,
+    input  logic                                m_axi_bvalid,
+    output logic                                m_axi_bready,
+    output logic               [  AXI_ID_W-1:0] m_axi_arid,
+    output logic               [    ADDR_W-1:0] m_axi_araddr,
+    output logic               [           7:0] m_axi_arlen,
+    output logic               [           2:0] m_axi_arsize,
+    output logic               [           1:0] m_axi_arburst,
+    output logic                                m_axi_arlock,
+    output logic               [           3:0] m_axi_arcache,
+    output logic               [           2:0] m_axi_arprot,
+    output logic               [           3:0] m_axi_arqos,
+    output logic                                m_axi_arvalid,
+    input  logic                                m_axi_arready,
+    input  logic               [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic               [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic               [           1:0] m_axi_rresp,
+    input  logic                                m_axi_rlast,
+    input  logic                                m_axi_rvalid,
+    output logic                                m_axi_rready
 );
 
   // Client-side state also clears in the first cycle of a hardware reset,
@@ -83,6 +87,29 @@ module ids_axi
   assign m_axi_arqos   = '0;
 
   // ==========================================================================
+  // Row spill
+  // ==========================================================================
+  ids_rd_if spl_rd ();
+  ids_wr_if spl_wr ();
+  logic spill_idle;
+
+  ids_axi_spill #(
+      .SMALL(SMALL)
+  ) u_spill (
+      .clk        (clk),
+      .rst_n      (client_rst_n),
+      .pic_start  (pic.start),
+      .params     (pic.params),
+      .nbr_spill  (nbr_spill),
+      .nbctx_spill(nbctx_spill),
+      .ipr_spill  (ipr_spill),
+      .dbf_spill  (dbf_spill),
+      .rd         (spl_rd.client),
+      .wr         (spl_wr.client),
+      .idle       (spill_idle)
+  );
+
+  // ==========================================================================
   // Reads
   // ==========================================================================
   logic rd_idle;
@@ -101,6 +128,7 @@ module ids_axi
       .bsr_rd       (bsr_rd),
       .col_rd       (col_rd),
       .ref_rd       (ref_rd),
+      .spl_rd       (spl_rd.server),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -145,6 +173,7 @@ module ids_axi
       .cmd_wr       (cmd_wr),
       .col_wr       (col_wr),
       .wb_wr        (wb_wr.server),
+      .spl_wr       (spl_wr.server),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -169,7 +198,17 @@ module ids_axi
     pic.axi_err[ERR_AXI] = rd_err || wr_err;
   end
 
-  assign pic.wb_done = wb_done;
+  // Spill writes of the picture end before its status record, so a
+  // write-back completion pulse waits for the spill engine.
+  logic wb_pending;
+
+  always_ff @(posedge clk) begin
+    if (!client_rst_n || pic.start) wb_pending <= 1'b0;
+    else if (spill_idle) wb_pending <= 1'b0;
+    else if (wb_done) wb_pending <= 1'b1;
+  end
+
+  assign pic.wb_done = (wb_done || wb_pending) && spill_idle;
   assign pic.idle    = rd_idle && wr_idle;
 
 endmodule

@@ -18,6 +18,7 @@ module ids_axi_rd
     ids_rd_if.server bsr_rd,
     ids_rd_if.server col_rd,
     ids_rd_if.server ref_rd,
+    ids_rd_if.server spl_rd,
 
     output logic [  AXI_ID_W-1:0] m_axi_arid,
     output logic [    ADDR_W-1:0] m_axi_araddr,
@@ -35,12 +36,13 @@ module ids_axi_rd
   // ==========================================================================
   // Clients and classes
   // ==========================================================================
-  localparam int unsigned CLIENTS = 4;
+  localparam int unsigned CLIENTS = 5;
   localparam int unsigned CLASSES = 3;
   localparam int unsigned CL_CMD = 0;
   localparam int unsigned CL_BSR = 1;
   localparam int unsigned CL_COL = 2;
   localparam int unsigned CL_REF = 3;
+  localparam int unsigned CL_SPL = 4;
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned MAX_OUT = max_reads(SMALL);
   localparam int unsigned CNT_W = $clog2(MAX_OUT + 1);
@@ -48,7 +50,7 @@ module ids_axi_rd
   localparam int unsigned AR_W = AXI_ID_W + ADDR_W + 4;
 
   function automatic int unsigned class_of(input int unsigned client);
-    return (client == CL_REF) ? 2 : (client == CL_COL) ? 1 : 0;
+    return (client == CL_REF) ? 2 : ((client == CL_COL) || (client == CL_SPL)) ? 1 : 0;
   endfunction
 
   logic [CLIENTS-1:0]               req_valid;
@@ -58,21 +60,27 @@ module ids_axi_rd
   logic [CLIENTS-1:0][AXI_ID_W-1:0] req_id;
   logic [CLIENTS-1:0]               grant;
 
-  assign req_valid = {ref_rd.req_valid, col_rd.req_valid, bsr_rd.req_valid, cmd_rd.req_valid};
-  assign req_addr = {ref_rd.req_addr, col_rd.req_addr, bsr_rd.req_addr, cmd_rd.req_addr};
-  assign req_len = {ref_rd.req_len, col_rd.req_len, bsr_rd.req_len, cmd_rd.req_len};
-  assign req_tag = {ref_rd.req_tag, col_rd.req_tag, bsr_rd.req_tag, cmd_rd.req_tag};
+  assign req_valid = {
+    spl_rd.req_valid, ref_rd.req_valid, col_rd.req_valid, bsr_rd.req_valid, cmd_rd.req_valid
+  };
+  assign req_addr = {
+    spl_rd.req_addr, ref_rd.req_addr, col_rd.req_addr, bsr_rd.req_addr, cmd_rd.req_addr
+  };
+  assign req_len = {spl_rd.req_len, ref_rd.req_len, col_rd.req_len, bsr_rd.req_len, cmd_rd.req_len};
+  assign req_tag = {spl_rd.req_tag, ref_rd.req_tag, col_rd.req_tag, bsr_rd.req_tag, cmd_rd.req_tag};
 
   // One ID per tag inside each client's range
   assign req_id[CL_CMD] = AXI_ID_CMD_BASE | AXI_ID_W'(cmd_rd.req_tag[1:0]);
   assign req_id[CL_BSR] = AXI_ID_CMD_BASE | AXI_ID_W'(3'b100 | {1'b0, bsr_rd.req_tag[1:0]});
   assign req_id[CL_COL] = AXI_ID_COL_BASE | AXI_ID_W'(col_rd.req_tag[2:0]);
   assign req_id[CL_REF] = AXI_ID_REF_BASE | AXI_ID_W'(ref_rd.req_tag);
+  assign req_id[CL_SPL] = AXI_ID_SPILL_BASE | AXI_ID_W'(spl_rd.req_tag[2:0]);
 
   assign cmd_rd.req_ready = grant[CL_CMD];
   assign bsr_rd.req_ready = grant[CL_BSR];
   assign col_rd.req_ready = grant[CL_COL];
   assign ref_rd.req_ready = grant[CL_REF];
+  assign spl_rd.req_ready = grant[CL_SPL];
 
   // ==========================================================================
   // Reservation state
@@ -210,6 +218,7 @@ module ids_axi_rd
   always_comb begin
     r_client = '0;
     if (r_id[5]) r_client[CL_REF] = r_valid;
+    else if (r_id[4] && r_id[3]) r_client[CL_SPL] = r_valid;
     else if (r_id[4]) r_client[CL_COL] = r_valid;
     else if (r_id[2]) r_client[CL_BSR] = r_valid;
     else r_client[CL_CMD] = r_valid;
@@ -221,22 +230,27 @@ module ids_axi_rd
   assign bsr_rd.rsp_valid = r_client[CL_BSR];
   assign col_rd.rsp_valid = r_client[CL_COL];
   assign ref_rd.rsp_valid = r_client[CL_REF];
+  assign spl_rd.rsp_valid = r_client[CL_SPL];
   assign cmd_rd.rsp_data = r_data;
   assign bsr_rd.rsp_data = r_data;
   assign col_rd.rsp_data = r_data;
   assign ref_rd.rsp_data = r_data;
+  assign spl_rd.rsp_data = r_data;
   assign cmd_rd.rsp_last = r_last;
   assign bsr_rd.rsp_last = r_last;
   assign col_rd.rsp_last = r_last;
   assign ref_rd.rsp_last = r_last;
+  assign spl_rd.rsp_last = r_last;
   assign cmd_rd.rsp_err = r_err;
   assign bsr_rd.rsp_err = r_err;
   assign col_rd.rsp_err = r_err;
   assign ref_rd.rsp_err = r_err;
+  assign spl_rd.rsp_err = r_err;
   assign cmd_rd.rsp_tag = r_tag;
   assign bsr_rd.rsp_tag = r_tag;
   assign col_rd.rsp_tag = r_tag;
   assign ref_rd.rsp_tag = r_tag;
+  assign spl_rd.rsp_tag = r_tag;
 
   // ==========================================================================
   // Bookkeeping

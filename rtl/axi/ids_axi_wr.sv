@@ -15,6 +15,7 @@ module ids_axi_wr
     ids_wr_if.server cmd_wr,
     ids_wr_if.server col_wr,
     ids_wr_if.server wb_wr,
+    ids_wr_if.server spl_wr,
 
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [    ADDR_W-1:0] m_axi_awaddr,
@@ -35,10 +36,11 @@ module ids_axi_wr
   // ==========================================================================
   // Sources
   // ==========================================================================
-  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SOURCES = 4;
   localparam int unsigned SRC_CMD = 0;
   localparam int unsigned SRC_COL = 1;
   localparam int unsigned SRC_WB = 2;
+  localparam int unsigned SRC_SPL = 3;
   localparam int unsigned SRC_W = 2;
   localparam int unsigned TAG_W = 5;
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -59,10 +61,11 @@ module ids_axi_wr
   logic [SOURCES-1:0]             dat_ready;
   logic [SOURCES-1:0][BEAT_W-1:0] dat_in;
 
-  assign req_valid = {wb_wr.req_valid, col_wr.req_valid, cmd_wr.req_valid};
+  assign req_valid = {spl_wr.req_valid, wb_wr.req_valid, col_wr.req_valid, cmd_wr.req_valid};
   assign req_in[SRC_CMD] = {cmd_wr.req_addr, cmd_wr.req_len, cmd_wr.req_tag};
   assign req_in[SRC_COL] = {col_wr.req_addr, col_wr.req_len, col_wr.req_tag};
   assign req_in[SRC_WB] = {wb_wr.req_addr, wb_wr.req_len, wb_wr.req_tag};
+  assign req_in[SRC_SPL] = {spl_wr.req_addr, spl_wr.req_len, spl_wr.req_tag};
   // No source port accepts a transfer while the buffers are in reset.
   logic running;
 
@@ -80,14 +83,17 @@ module ids_axi_wr
   assign cmd_wr.req_ready = req_ready[SRC_CMD];
   assign col_wr.req_ready = req_ready[SRC_COL];
   assign wb_wr.req_ready = req_ready[SRC_WB];
+  assign spl_wr.req_ready = req_ready[SRC_SPL];
 
-  assign dat_valid = {wb_wr.dat_valid, col_wr.dat_valid, cmd_wr.dat_valid};
+  assign dat_valid = {spl_wr.dat_valid, wb_wr.dat_valid, col_wr.dat_valid, cmd_wr.dat_valid};
   assign dat_in[SRC_CMD] = {cmd_wr.dat_data, cmd_wr.dat_strb};
   assign dat_in[SRC_COL] = {col_wr.dat_data, col_wr.dat_strb};
   assign dat_in[SRC_WB] = {wb_wr.dat_data, wb_wr.dat_strb};
+  assign dat_in[SRC_SPL] = {spl_wr.dat_data, spl_wr.dat_strb};
   assign cmd_wr.dat_ready = dat_ready[SRC_CMD];
   assign col_wr.dat_ready = dat_ready[SRC_COL];
   assign wb_wr.dat_ready = dat_ready[SRC_WB];
+  assign spl_wr.dat_ready = dat_ready[SRC_SPL];
 
   // ==========================================================================
   // Request and data buffers per source
@@ -154,7 +160,8 @@ module ids_axi_wr
 
   // dat_last carries nothing the burst length does not already give.
   logic unused;
-  assign unused = ^{cmd_wr.dat_last, col_wr.dat_last, wb_wr.dat_last, req_count, data_count,
+  assign unused = ^{cmd_wr.dat_last, col_wr.dat_last, wb_wr.dat_last, spl_wr.dat_last, req_count,
+                    data_count,
                     aw_count, wq_count, w_count, m_axi_bresp[0]};
 
   // ==========================================================================
@@ -173,6 +180,7 @@ module ids_axi_wr
   assign src_id[SRC_CMD] = AXI_ID_CMD_BASE | AXI_ID_W'(head_tag[SRC_CMD][1:0]);
   assign src_id[SRC_COL] = AXI_ID_COL_BASE | AXI_ID_W'(head_tag[SRC_COL][2:0]);
   assign src_id[SRC_WB]  = AXI_ID_WB_BASE;
+  assign src_id[SRC_SPL] = AXI_ID_SPILL_BASE | AXI_ID_W'(head_tag[SRC_SPL][2:0]);
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
@@ -182,6 +190,7 @@ module ids_axi_wr
     eligible[SRC_CMD] = eligible[SRC_CMD] && !id_busy[src_id[SRC_CMD]];
     eligible[SRC_COL] = eligible[SRC_COL] && !id_busy[src_id[SRC_COL]];
     eligible[SRC_WB]  = eligible[SRC_WB] && (wb_count != WB_CNT_W'(WB_MAX));
+    eligible[SRC_SPL] = eligible[SRC_SPL] && !id_busy[src_id[SRC_SPL]];
   end
 
   always_comb begin
@@ -336,6 +345,7 @@ module ids_axi_wr
   logic                b_wb;
   logic                b_cmd;
   logic                b_col;
+  logic                b_spl;
 
   // Responses always have a place, so ready only follows the reset.
   assign m_axi_bready = rst_n;
@@ -357,18 +367,22 @@ module ids_axi_wr
   end
 
   assign b_wb  = b_valid && (b_id[5:3] == 3'b001);
-  assign b_col = b_valid && (b_id[5:4] == 2'b01);
+  assign b_col = b_valid && (b_id[5:3] == 3'b010);
+  assign b_spl = b_valid && (b_id[5:3] == 3'b011);
   assign b_cmd = b_valid && (b_id[5:3] == 3'b000);
 
   assign cmd_wr.rsp_valid = b_cmd;
   assign col_wr.rsp_valid = b_col;
   assign wb_wr.rsp_valid  = b_wb;
+  assign spl_wr.rsp_valid = b_spl;
   assign cmd_wr.rsp_err   = b_err;
   assign col_wr.rsp_err   = b_err;
   assign wb_wr.rsp_err    = b_err;
+  assign spl_wr.rsp_err   = b_err;
   assign cmd_wr.rsp_tag   = id_tag[b_id];
   assign col_wr.rsp_tag   = id_tag[b_id];
   assign wb_wr.rsp_tag    = '0;
+  assign spl_wr.rsp_tag   = id_tag[b_id];
 
   assign err_event = b_valid && b_err && !b_cmd;
 

@@ -19,7 +19,8 @@ module ids_dbf
           ids_pic_if.user    pic,
           ids_dbfinfo_if.dst info,
           ids_recon_if.dst   recon,
-          ids_pix_if.src     pix
+          ids_pix_if.src     pix,
+          ids_spill_if.store spill
 );
 
   // ==========================================================================
@@ -28,8 +29,6 @@ module ids_dbf
   localparam int unsigned LINES = dbf_segments(SMALL);
   localparam int unsigned GROUPS = 4 / LINES;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned LS_COLS = line_store_mbs(SMALL);
-  localparam int unsigned LS_COL_W = $clog2(LS_COLS);
   localparam int unsigned NUM_OPS = 48;
   localparam int unsigned OP_W = 6;
   localparam int unsigned NUM_BLKS = 24;
@@ -186,44 +185,47 @@ module ids_dbf
   // ==========================================================================
   // Addresses and the bottom flag of the record are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  dbf_info_t                cur;
+  dbf_info_t              cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  edge_par_t                left_par;
-  edge_par_t                top_par;
-  edge_par_t                lt_bottom;
-  logic                     first_mb;
-  logic                     lt_valid;
-  logic      [  MB_X_W-1:0] lt_mb_x;
-  logic      [  MB_Y_W-1:0] lt_mb_y;
-  logic                     lt_last_row;
-  logic                     run_first;
-  logic                     ops_issued;
-  logic                     luma_v0_done;
-  logic                     chroma_v0_done;
-  logic                     luma_final;
-  logic                     chroma_final;
-  logic                     ls_written;
-  logic                     t_done;
-  logic                     ops_done;
-  logic                     mb_done;
-  logic                     flush_done;
-  emit_e                    emit;
-  logic      [         4:0] emit_row;
-  logic                     emit_push;
-  logic                     emit_ready;
-  logic                     ls_wr_en;
-  logic                     ls_rd_en;
-  logic      [LS_COL_W-1:0] ls_rd_addr;
-  logic      [LS_COL_W-1:0] ls_wr_addr;
-  logic      [    LS_W-1:0] ls_wr_data;
-  logic      [    LS_W-1:0] ls_rd_data;
-  logic                     top_load;
-  logic                     bypass;
-  logic      [    LS_W-1:0] bypass_data;
-  logic      [         8:0] last_row_y;
+  edge_par_t              left_par;
+  edge_par_t              top_par;
+  edge_par_t              lt_bottom;
+  logic                   first_mb;
+  logic                   lt_valid;
+  logic      [MB_X_W-1:0] lt_mb_x;
+  logic      [MB_Y_W-1:0] lt_mb_y;
+  logic                   lt_last_row;
+  logic                   run_first;
+  logic                   ops_issued;
+  logic                   luma_v0_done;
+  logic                   chroma_v0_done;
+  logic                   luma_final;
+  logic                   chroma_final;
+  logic                   ls_written;
+  logic                   t_done;
+  logic                   ops_done;
+  logic                   mb_done;
+  logic                   flush_done;
+  emit_e                  emit;
+  logic      [       4:0] emit_row;
+  logic                   emit_push;
+  logic                   emit_ready;
+  logic                   ls_wr_en;
+  logic                   ls_rd_en;
+  logic      [  MB_X_W:0] ls_rd_addr;
+  logic      [  MB_X_W:0] ls_wr_addr;
+  logic      [MB_Y_W-1:0] ls_rd_row;
+  logic                   ls_rd_ready;
+  logic                   ls_wr_ready;
+  logic      [  LS_W-1:0] ls_wr_data;
+  logic      [  LS_W-1:0] ls_rd_data;
+  logic                   top_load;
+  logic                   bypass;
+  logic      [  LS_W-1:0] bypass_data;
+  logic      [       8:0] last_row_y;
 
   assign last_row_y = pic.params.height_mbs - 9'd1;
-  assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot];
+  assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot] && ls_rd_ready;
   assign mb_done = (state == S_RUN) && ops_done && (emit == EM_DONE) && (ls_written || !lt_valid);
 
   always_ff @(posedge clk) begin
@@ -383,10 +385,13 @@ module ids_dbf
     ls_wr_data[LS_W-1-:PAR_W] = lt_bottom;
   end
 
+  // The top word is ready before start_mb and stays so until it is read in
+  // the next cycle.
   assign ls_rd_en = run_first;
-  assign ls_rd_addr = cur.mb_x[LS_COL_W-1:0];
-  assign ls_wr_addr = lt_mb_x[LS_COL_W-1:0];
-  assign ls_wr_en = (state == S_RUN) && lt_valid && !ls_written && chroma_final;
+  assign ls_rd_addr = run_first ? (MB_X_W + 1)'(cur.mb_x) : (MB_X_W + 1)'(rx_info.mb_x);
+  assign ls_rd_row = run_first ? cur.mb_y : rx_info.mb_y;
+  assign ls_wr_addr = (MB_X_W + 1)'(lt_mb_x);
+  assign ls_wr_en = (state == S_RUN) && lt_valid && !ls_written && chroma_final && ls_wr_ready;
 
   // The left macroblock is final at once when the current one starts a row,
   // otherwise after the current one filtered its left edges.
@@ -404,17 +409,24 @@ module ids_dbf
     bypass_data <= ls_wr_data;
   end
 
-  ids_ram_1r1w #(
+  ids_line_store #(
       .WIDTH(LS_W),
-      .DEPTH(LS_COLS)
+      .SMALL(SMALL)
   ) u_line (
-      .clk    (clk),
-      .wr_en  (ls_wr_en),
-      .wr_addr(ls_wr_addr),
-      .wr_data(ls_wr_data),
-      .rd_en  (ls_rd_en),
-      .rd_addr(ls_rd_addr),
-      .rd_data(ls_rd_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pic_start(pic.start),
+      .width    (pic.params.width_mbs),
+      .wr_en    (ls_wr_en),
+      .wr_col   (ls_wr_addr),
+      .wr_data  (ls_wr_data),
+      .wr_ready (ls_wr_ready),
+      .rd_en    (ls_rd_en),
+      .rd_row   (ls_rd_row),
+      .rd_col   (ls_rd_addr),
+      .rd_data  (ls_rd_data),
+      .rd_ready (ls_rd_ready),
+      .spill    (spill)
   );
 
 

@@ -7,20 +7,19 @@ module ids_ipr
 #(
     parameter bit SMALL = 1'b0
 ) (
-    input logic             clk,
-    input logic             rst_n,
-          ids_pic_if.user   pic,
-          ids_mbinfo_if.dst info,
-          ids_resid_if.dst  resid,
-          ids_pred_if.dst   pred,
-          ids_recon_if.src  recon
+    input logic              clk,
+    input logic              rst_n,
+          ids_pic_if.user    pic,
+          ids_mbinfo_if.dst  info,
+          ids_resid_if.dst   resid,
+          ids_pred_if.dst    pred,
+          ids_recon_if.src   recon,
+          ids_spill_if.store spill
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int unsigned LS_COLS = line_store_mbs(SMALL);
-  localparam int unsigned LS_COL_W = $clog2(LS_COLS);
   localparam int unsigned LS_ROW_W = 256;
   localparam int unsigned LS_WIDTH = 2 * LS_ROW_W;
   localparam int unsigned EDGE_N = 27;
@@ -139,20 +138,23 @@ module ids_ipr
   logic                    upper_row;
   logic                    ls_wr_en;
   logic                    ls_rd_en;
-  logic     [LS_COL_W-1:0] ls_rd_addr;
+  logic     [    MB_X_W:0] ls_rd_col;
+  logic     [  MB_Y_W-1:0] ls_rd_pair_row;
+  logic                    ls_rd_ready;
+  logic                    ls_wr_ready;
+  logic                    info_take;
   logic     [LS_WIDTH-1:0] ls_rd_data;
   ls_row_t                 ls_rd_row;
   ls_row_t                 ls_rd_upper;
   ls_row_t                 ls_rd_sel;
   ls_row_t                 ls_wr_row;
   ls_row_t                 ls_wr_upper;
-  logic     [LS_COL_W-1:0] cur_col;
 
-  assign info.ready = (state == S_IDLE);
+  assign info_take  = (state == S_IDLE) && info.valid && ls_rd_ready;
+  assign info.ready = (state == S_IDLE) && ls_rd_ready;
   assign cur_nxn    = (cur.mb_class == MBC_I_NXN);
   assign cur_load   = info.info.intra && (info.info.mb_class != MBC_I_PCM);
-  assign cur_col    = cur.mb_x[LS_COL_W-1:0];
-  assign mb_done    = (state == S_DRAIN) && !s1_valid && !s2_valid;
+  assign mb_done    = (state == S_DRAIN) && !s1_valid && !s2_valid && (ls_wr_ready || !pair_last);
 
   // MBAFF pair position. A frame bottom macroblock takes its top row from
   // the top macroblock of its own pair, and a top field macroblock takes
@@ -169,14 +171,14 @@ module ids_ipr
       setup_count <= '0;
       top_arrive  <= 1'b0;
     end else begin
-      top_arrive <= (state == S_IDLE) && info.valid;
+      top_arrive <= info_take;
       case (state)
         S_IDLE: begin
           blk_idx     <= '0;
           setup_count <= '0;
-          if (info.valid) state <= cur_load ? S_RD_RIGHT : S_RUN;
+          if (info_take) state <= cur_load ? S_RD_RIGHT : S_RUN;
         end
-        S_RD_RIGHT: state <= S_SETUP;
+        S_RD_RIGHT: if (ls_rd_ready) state <= S_SETUP;
         S_SETUP: begin
           setup_count <= setup_count + 2'd1;
           if (setup_count == 2'(SETUP_CYC - 1)) state <= S_RUN;
@@ -188,7 +190,7 @@ module ids_ipr
           end
         end
         S_DRAIN: begin
-          if (!s1_valid && !s2_valid) state <= S_IDLE;
+          if (mb_done) state <= S_IDLE;
         end
         default: state <= S_IDLE;
       endcase
@@ -196,7 +198,7 @@ module ids_ipr
   end
 
   always_ff @(posedge clk) begin
-    if (state == S_IDLE && info.valid) cur <= info.info;
+    if (info_take) cur <= info.info;
   end
 
   // ==========================================================================
@@ -208,24 +210,35 @@ module ids_ipr
   // macroblocks of the pair read the same word. Every macroblock reads its
   // top word, including inter ones, because the top-left samples of the next
   // pair exist only there until this pair overwrites them.
-  assign ls_rd_en    = ((state == S_IDLE) && info.valid) || (state == S_RD_RIGHT);
-  assign ls_wr_en    = mb_done && pair_last;
-  assign ls_rd_addr  = (state == S_IDLE) ? info.info.mb_x[LS_COL_W-1:0] : cur_col + 1'b1;
-  assign ls_rd_row   = ls_rd_data[LS_ROW_W-1:0];
+  assign ls_rd_en = info_take || ((state == S_RD_RIGHT) && ls_rd_ready);
+  assign ls_wr_en = mb_done && pair_last;
+  assign ls_rd_col = (state == S_IDLE) ? (MB_X_W + 1)'(info.info.mb_x) :
+      (MB_X_W + 1)'(cur.mb_x) + 1'b1;
+  assign ls_rd_pair_row = (state == S_IDLE) ? (mbaff ? (info.info.mb_y >> 1) : info.info.mb_y) :
+      (mbaff ? (cur.mb_y >> 1) : cur.mb_y);
+  assign ls_rd_row = ls_rd_data[LS_ROW_W-1:0];
   assign ls_rd_upper = ls_rd_data[LS_WIDTH-1:LS_ROW_W];
-  assign ls_rd_sel   = upper_row ? ls_rd_upper : ls_rd_row;
+  assign ls_rd_sel = upper_row ? ls_rd_upper : ls_rd_row;
 
-  ids_ram_1r1w #(
-      .WIDTH(LS_WIDTH),
-      .DEPTH(LS_COLS)
+  ids_line_store #(
+      .WIDTH    (LS_WIDTH),
+      .SMALL    (SMALL),
+      .PAIR_ROWS(1'b1)
   ) u_line (
-      .clk    (clk),
-      .wr_en  (ls_wr_en),
-      .wr_addr(cur_col),
-      .wr_data({ls_wr_upper, ls_wr_row}),
-      .rd_en  (ls_rd_en),
-      .rd_addr(ls_rd_addr),
-      .rd_data(ls_rd_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pic_start(pic.start),
+      .width    (pic.params.width_mbs),
+      .wr_en    (ls_wr_en),
+      .wr_col   ((MB_X_W + 1)'(cur.mb_x)),
+      .wr_data  ({ls_wr_upper, ls_wr_row}),
+      .wr_ready (ls_wr_ready),
+      .rd_en    (ls_rd_en),
+      .rd_row   (ls_rd_pair_row),
+      .rd_col   (ls_rd_col),
+      .rd_data  (ls_rd_data),
+      .rd_ready (ls_rd_ready),
+      .spill    (spill)
   );
 
   // ==========================================================================

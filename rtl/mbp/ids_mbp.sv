@@ -20,7 +20,9 @@ module ids_mbp
           ids_mvpart_if.src  ref_part,
           ids_mvpart_if.src  mci_part,
           ids_rd_if.client   col_rd,
-          ids_wr_if.client   col_wr
+          ids_wr_if.client   col_wr,
+          ids_spill_if.store nbr_spill,
+          ids_spill_if.store nbctx_spill
 );
 
   localparam int unsigned TOK_DEPTH = 2;
@@ -40,12 +42,14 @@ module ids_mbp
   ) u_nbctx (
       .clk      (clk),
       .rst_n    (rst_n),
+      .pic_start(pic.start),
       .params   (pic.params),
       .syn      (syn),
       .nb       (nb),
       .tok_valid(intake_valid),
       .tok_ready(intake_ready),
-      .tok      (intake_tok)
+      .tok      (intake_tok),
+      .spill    (nbctx_spill)
   );
 
   // The FIFO occupancy is not needed.
@@ -159,7 +163,8 @@ module ids_mbp
       .unsupported(unsupported),
       .res_valid  (res_valid),
       .res_ready  (res_ready),
-      .res        (res)
+      .res        (res),
+      .spill      (nbr_spill)
   );
 
   // ==========================================================================

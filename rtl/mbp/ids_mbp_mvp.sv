@@ -8,28 +8,29 @@ module ids_mbp_mvp
 #(
     parameter bit SMALL = 1'b0
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               pic_start,
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     pic_start,
     // Only some fields of the shared record are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pic_params_t                                        params,
+    input  pic_params_t                                              params,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  dpb_slot_t   [NUM_SLOTS-1:0]                        dpb,
-    input  logic                                               job_valid,
-    output logic                                               job_ready,
-    input  job_t                                               job,
-    output logic                                               eng_idle,
-    input  logic        [          1:0][1:0][15:0][SLOT_W-1:0] entry_slot,
-    output logic                                               col_need,
-    output logic        [MB_ADDR_W-1:0]                        col_addr,
-    output logic        [   SLOT_W-1:0]                        col_slot,
-    input  logic                                               col_valid,
-    input  col_rec_t                                           col_rec,
-    output logic                                               unsupported,
-    output logic                                               res_valid,
-    input  logic                                               res_ready,
-    output res_t                                               res
+    input  dpb_slot_t         [NUM_SLOTS-1:0]                        dpb,
+    input  logic                                                     job_valid,
+    output logic                                                     job_ready,
+    input  job_t                                                     job,
+    output logic                                                     eng_idle,
+    input  logic              [          1:0][1:0][15:0][SLOT_W-1:0] entry_slot,
+    output logic                                                     col_need,
+    output logic              [MB_ADDR_W-1:0]                        col_addr,
+    output logic              [   SLOT_W-1:0]                        col_slot,
+    input  logic                                                     col_valid,
+    input  col_rec_t                                                 col_rec,
+    output logic                                                     unsupported,
+    output logic                                                     res_valid,
+    input  logic                                                     res_ready,
+    output res_t                                                     res,
+           ids_spill_if.store                                        spill
 );
 
   typedef enum logic [3:0] {
@@ -115,7 +116,8 @@ module ids_mbp_mvp
       .nbr              (nbr),
       .commit           (commit),
       .commit_bottom    (commit_bottom),
-      .commit_right     (commit_right)
+      .commit_right     (commit_right),
+      .spill            (spill)
   );
 
   // ==========================================================================

@@ -8,28 +8,29 @@ module ids_mbp_nbctx
 #(
     parameter bit SMALL = 1'b0
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              pic_start,
     // Only some fields of the shared record are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pic_params_t     params,
+    input  pic_params_t       params,
     /* verilator lint_on UNUSEDSIGNAL */
-           ids_mbsyn_if.dst syn,
-           ids_nbctx_if.mbp nb,
-    output logic            tok_valid,
-    input  logic            tok_ready,
-    output tok_t            tok
+           ids_mbsyn_if.dst   syn,
+           ids_nbctx_if.mbp   nb,
+    output logic              tok_valid,
+    input  logic              tok_ready,
+    output tok_t              tok,
+           ids_spill_if.store spill
 );
 
-  localparam int unsigned LINE_DEPTH = line_store_mbs(SMALL);
-  localparam int unsigned LINE_AW = $clog2(LINE_DEPTH);
   localparam int unsigned NBX_W = $bits(nbx_t);
   localparam int unsigned DIV_STEPS = MB_Y_W;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_DIV,
     ST_POS,
+    ST_GAP,
     ST_PUSH
   } state_e;
 
@@ -129,14 +130,30 @@ module ids_mbp_nbctx
   logic                                 syn_fire;
   logic                                 mb_bottom;
   logic       [     MB_ADDR_W+MB_X_W:0] div_sub;
+  logic                                 line_wr_ready;
+  logic                                 gap_wr;
+  logic                                 pos_step;
+  logic       [               MB_Y_W:0] pair_rows;
+  logic                                 past_end;
+  logic                                 spill_mode;
 
-  assign width     = params.width_mbs;
-  assign syn_fire  = syn.valid && syn.ready;
-  assign syn_mb    = syn_fire && (syn.kind == SYN_MB);
+  assign width = params.width_mbs;
+  assign syn_fire = syn.valid && syn.ready;
+  assign syn_mb = syn_fire && (syn.kind == SYN_MB);
   assign mb_bottom = mbaff && syn.mb.mb_addr[0];
-  assign div_sub   = (MB_ADDR_W + MB_X_W + 1)'(width) << (div_step - 1'b1);
+  assign div_sub = (MB_ADDR_W + MB_X_W + 1)'(width) << (div_step - 1'b1);
 
-  assign syn.ready = (state == ST_IDLE) && ((syn.kind == SYN_SLICE_START) || tok_ready);
+  assign pair_rows = mbaff ? (params.height_mbs >> 1) : params.height_mbs;
+  assign past_end = ((MB_Y_W + 1)'(pos_y) >= pair_rows);
+  assign spill_mode = SMALL && (width > (MB_X_W + 1)'(line_store_mbs(SMALL)));
+
+  assign syn.ready = (state == ST_IDLE) &&
+      ((syn.kind == SYN_SLICE_START) || (tok_ready && line_wr_ready));
+
+  // Pairs that no slice covered take an empty store entry, so the store sees
+  // every column of a row in order.
+  assign gap_wr = (state == ST_GAP) && (pos_pair != first_pair) && !past_end && line_wr_ready;
+  assign pos_step = (syn_mb && (!mbaff || mb_bottom)) || gap_wr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,6 +169,21 @@ module ids_mbp_nbctx
       mbaff      <= 1'b0;
       slice_b    <= 1'b0;
     end else begin
+      // A slice start can arrive in the cycle of the picture start.
+      if (pic_start) begin
+        pos_x    <= '0;
+        pos_y    <= '0;
+        pos_pair <= '0;
+      end else if (pos_step) begin
+        pos_pair <= pos_pair + 1'b1;
+        if ((MB_X_W + 1)'(pos_x) + 1'b1 == width) begin
+          pos_x <= '0;
+          pos_y <= pos_y + 1'b1;
+        end else begin
+          pos_x <= pos_x + 1'b1;
+        end
+      end
+
       case (state)
         ST_IDLE: begin
           if (syn_fire && (syn.kind == SYN_SLICE_START)) begin
@@ -159,19 +191,10 @@ module ids_mbp_nbctx
             mbaff      <= syn.hdr.mbaff_frame;
             slice_b    <= (syn.hdr.slice_type == SLICE_B);
             first_pair <= syn.hdr.mbaff_frame ? (syn.hdr.first_mb >> 1) : syn.hdr.first_mb;
-            pos_pair   <= syn.hdr.mbaff_frame ? (syn.hdr.first_mb >> 1) : syn.hdr.first_mb;
             div_rem    <= syn.hdr.mbaff_frame ? (syn.hdr.first_mb >> 1) : syn.hdr.first_mb;
             div_quot   <= '0;
             div_step   <= ($clog2(DIV_STEPS + 1))'(DIV_STEPS);
             state      <= ST_DIV;
-          end else if (syn_mb && (!mbaff || mb_bottom)) begin
-            pos_pair <= pos_pair + 1'b1;
-            if ((MB_X_W + 1)'(pos_x) + 1'b1 == width) begin
-              pos_x <= '0;
-              pos_y <= pos_y + 1'b1;
-            end else begin
-              pos_x <= pos_x + 1'b1;
-            end
           end
         end
 
@@ -186,10 +209,21 @@ module ids_mbp_nbctx
           if (div_step == 1) state <= ST_POS;
         end
 
+        // Gap entries only keep the spill order, and a slice that starts
+        // past the picture takes none.
         ST_POS: begin
-          pos_x <= MB_X_W'(div_rem);
-          pos_y <= div_quot;
-          state <= ST_PUSH;
+          if (spill_mode && (pos_pair < first_pair) && !past_end) begin
+            state <= ST_GAP;
+          end else begin
+            pos_x    <= MB_X_W'(div_rem);
+            pos_y    <= div_quot;
+            pos_pair <= first_pair;
+            state    <= ST_PUSH;
+          end
+        end
+
+        ST_GAP: begin
+          if ((pos_pair == first_pair) || past_end) state <= ST_POS;
         end
 
         ST_PUSH: begin
@@ -247,6 +281,7 @@ module ids_mbp_nbctx
   logic       line_wr;
   nbx_t [1:0] line_wr_data;
   logic       line_rd_en;
+  logic       line_rd_ready;
   nbx_t       cur_bottom;
   nbx_t       cur_right;
 
@@ -257,20 +292,28 @@ module ids_mbp_nbctx
     cur_right.side  = make_edge(syn.mb, 1'b1);
   end
 
-  assign line_wr = syn_mb && (!mbaff || mb_bottom);
-  assign line_wr_data = mbaff ? {cur_bottom, top_bottom_q} : {cur_bottom, cur_bottom};
+  assign line_wr = pos_step;
+  assign line_wr_data = gap_wr ? '0 : mbaff ? {cur_bottom, top_bottom_q} : {cur_bottom, cur_bottom};
 
-  ids_ram_1r1w #(
-      .WIDTH(2 * NBX_W),
-      .DEPTH(LINE_DEPTH)
+  ids_line_store #(
+      .WIDTH    (2 * NBX_W),
+      .SMALL    (SMALL),
+      .PAIR_ROWS(1'b1)
   ) u_line (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_addr(LINE_AW'(pos_x)),
-      .wr_data(line_wr_data),
-      .rd_en  (line_rd_en),
-      .rd_addr(LINE_AW'(pos_x)),
-      .rd_data(line_rd)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pic_start(pic_start),
+      .width    (width),
+      .wr_en    (line_wr),
+      .wr_col   ((MB_X_W + 1)'(pos_x)),
+      .wr_data  (line_wr_data),
+      .wr_ready (line_wr_ready),
+      .rd_en    (line_rd_en),
+      .rd_row   (pos_y),
+      .rd_col   ((MB_X_W + 1)'(pos_x)),
+      .rd_data  (line_rd),
+      .rd_ready (line_rd_ready),
+      .spill    (spill)
   );
 
   always_ff @(posedge clk) begin
@@ -309,9 +352,11 @@ module ids_mbp_nbctx
   nb_ctx_t rsp_d;
 
   // A request waits while a record is offered, because that record is older.
-  assign nb.req_ready = (state == ST_IDLE) && !syn.valid;
+  // The entropy decoder can ask once past the last macroblock, where no row
+  // above is kept.
+  assign nb.req_ready = (state == ST_IDLE) && !syn.valid && (line_rd_ready || past_end);
   assign req_fire     = nb.req_valid && nb.req_ready;
-  assign line_rd_en   = req_fire;
+  assign line_rd_en   = req_fire && line_rd_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,42 +8,48 @@ module ids_mbp_nbr
 #(
     parameter bit SMALL = 1'b0
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 pic_start,
-    input  logic [     MB_X_W:0] width,
-    input  logic                 constrained_intra,
-    input  logic                 load_valid,
-    input  logic [   MB_X_W-1:0] mb_x,
-    input  logic [   MB_Y_W-1:0] pair_y,
-    input  logic [MB_ADDR_W-1:0] mb_addr,
-    input  logic [MB_ADDR_W-1:0] first_mb,
-    input  logic                 mbaff,
-    input  logic                 cur_field,
-    input  logic                 cur_bot,
-    output logic                 load_ready,
-    output nbr_t                 nbr,
-    input  logic                 commit,
-    input  nbm_t                 commit_bottom,
-    input  nbm_t                 commit_right
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              pic_start,
+    input  logic              [     MB_X_W:0] width,
+    input  logic                              constrained_intra,
+    input  logic                              load_valid,
+    input  logic              [   MB_X_W-1:0] mb_x,
+    input  logic              [   MB_Y_W-1:0] pair_y,
+    input  logic              [MB_ADDR_W-1:0] mb_addr,
+    input  logic              [MB_ADDR_W-1:0] first_mb,
+    input  logic                              mbaff,
+    input  logic                              cur_field,
+    input  logic                              cur_bot,
+    output logic                              load_ready,
+    output nbr_t                              nbr,
+    input  logic                              commit,
+    input  nbm_t                              commit_bottom,
+    input  nbm_t                              commit_right,
+           ids_spill_if.store                 spill
 );
 
-  localparam int unsigned LINE_DEPTH = line_store_mbs(SMALL);
-  localparam int unsigned LINE_AW = $clog2(LINE_DEPTH);
   localparam int unsigned NBM_W = $bits(nbm_t);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     FILL_IDLE,
     FILL_LEFT,
     FILL_ABOVE,
-    FILL_RIGHT,
-    FILL_SHIFT
+    FILL_RIGHT
   } fill_e;
+
+  typedef enum logic [1:0] {
+    CAP_NONE,
+    CAP_LEFT,
+    CAP_ABOVE,
+    CAP_RIGHT
+  } cap_e;
 
   // ==========================================================================
   // Line buffer and window over the pair row above
   // ==========================================================================
   fill_e              fill;
+  cap_e               cap;
   nbm_t  [       1:0] win_left;
   nbm_t  [       1:0] win_above;
   nbm_t  [       1:0] win_right;
@@ -53,65 +59,90 @@ module ids_mbp_nbr
   nbm_t  [       1:0] line_rd;
   logic               line_rd_en;
   logic  [  MB_X_W:0] line_rd_x;
+  logic  [MB_Y_W-1:0] line_rd_row;
   logic               line_rd_in;
+  logic               line_rd_ready;
   logic               line_wr;
+  logic               line_wr_ready;
   nbm_t  [       1:0] line_wr_data;
   nbm_t  [       1:0] left_q;
   nbm_t               top_bottom_q;
   nbm_t               top_right_q;
   logic               pair_done;
   logic               win_match;
+  nbm_t  [       1:0] line_value;
 
+  // A load is taken only with room to spill its pair, because the commit
+  // that writes the pair cannot wait.
   assign pair_done    = commit && (!mbaff || cur_bot);
   assign line_wr      = pair_done;
   assign line_wr_data = mbaff ? {commit_bottom, top_bottom_q} : {commit_bottom, commit_bottom};
   assign win_match    = win_valid && (win_x == mb_x) && (win_y == pair_y);
-  assign load_ready   = load_valid && win_match && (fill == FILL_IDLE);
+  assign load_ready   = load_valid && win_match && (fill == FILL_IDLE) && line_wr_ready;
 
-  ids_ram_1r1w #(
-      .WIDTH(2 * NBM_W),
-      .DEPTH(LINE_DEPTH)
+  ids_line_store #(
+      .WIDTH    (2 * NBM_W),
+      .SMALL    (SMALL),
+      .PAIR_ROWS(1'b1)
   ) u_line (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_addr(LINE_AW'(mb_x)),
-      .wr_data(line_wr_data),
-      .rd_en  (line_rd_en),
-      .rd_addr(LINE_AW'(line_rd_x)),
-      .rd_data(line_rd)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pic_start(pic_start),
+      .width    (width),
+      .wr_en    (line_wr),
+      .wr_col   ((MB_X_W + 1)'(mb_x)),
+      .wr_data  (line_wr_data),
+      .wr_ready (line_wr_ready),
+      .rd_en    (line_rd_en),
+      .rd_row   (line_rd_row),
+      .rd_col   (line_rd_x),
+      .rd_data  (line_rd),
+      .rd_ready (line_rd_ready),
+      .spill    (spill)
   );
 
-  // Columns outside the picture read as nothing; availability masks them.
+  // Window columns are win_x - 1, win_x and win_x + 1 of the pair row above.
+  // The first read of a shift or a refill goes out in the cycle of the
+  // commit or the load, as the columns follow from mb_x; a read the store
+  // is not ready for waits in the state of its column.
+  logic start_shift;
+  logic start_fill;
+
+  assign start_shift = (fill == FILL_IDLE) && pair_done && ((MB_X_W + 1)'(mb_x) + 1'b1 < width);
+  assign start_fill = (fill == FILL_IDLE) && !pair_done && load_valid && !win_match &&
+      (cap == CAP_NONE);
+
   always_comb begin
-    line_rd_en = 1'b0;
-    line_rd_x  = '0;
-    case (fill)
-      FILL_IDLE: begin
-        if (pair_done) begin
-          line_rd_en = 1'b1;
-          line_rd_x  = (MB_X_W + 1)'(mb_x) + (MB_X_W + 1)'(2);
-        end else if (load_valid && !win_match) begin
-          line_rd_en = 1'b1;
-          line_rd_x  = (MB_X_W + 1)'(mb_x) - 1'b1;
-        end
-      end
-      FILL_LEFT: begin
-        line_rd_en = 1'b1;
-        line_rd_x  = (MB_X_W + 1)'(mb_x);
-      end
-      FILL_ABOVE: begin
-        line_rd_en = 1'b1;
-        line_rd_x  = (MB_X_W + 1)'(mb_x) + 1'b1;
-      end
-      default: ;
-    endcase
+    line_rd_x   = (MB_X_W + 1)'(win_x) + 1'b1;
+    line_rd_row = win_y;
+    if (start_shift) begin
+      line_rd_x   = (MB_X_W + 1)'(mb_x) + (MB_X_W + 1)'(2);
+      line_rd_row = pair_y;
+    end else if (start_fill) begin
+      line_rd_x   = (MB_X_W + 1)'(mb_x) - 1'b1;
+      line_rd_row = pair_y;
+    end else if (fill == FILL_LEFT) begin
+      line_rd_x = (MB_X_W + 1)'(win_x) - 1'b1;
+    end else if (fill == FILL_ABOVE) begin
+      line_rd_x = (MB_X_W + 1)'(win_x);
+    end
   end
 
+  assign line_rd_en = (start_shift || start_fill || (fill != FILL_IDLE)) && line_rd_ready;
+
+  // Columns outside the picture read as nothing; availability masks them.
+  assign line_value = line_rd_in ? line_rd : '0;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || pic_start) begin
+      cap        <= CAP_NONE;
       line_rd_in <= 1'b0;
     end else begin
-      line_rd_in <= line_rd_en && (line_rd_x < width);
+      line_rd_in <= line_rd_x < width;
+      if (!line_rd_en) cap <= CAP_NONE;
+      else if (start_shift) cap <= CAP_RIGHT;
+      else if (start_fill) cap <= CAP_LEFT;
+      else cap <= cap_e'(fill);
     end
   end
 
@@ -128,6 +159,16 @@ module ids_mbp_nbr
       fill      <= FILL_IDLE;
       win_valid <= 1'b0;
     end else begin
+      case (cap)
+        CAP_LEFT:  win_left <= line_value;
+        CAP_ABOVE: win_above <= line_value;
+        CAP_RIGHT: begin
+          win_right <= line_value;
+          win_valid <= 1'b1;
+        end
+        default:   ;
+      endcase
+
       case (fill)
         FILL_IDLE: begin
           if (pair_done) begin
@@ -135,27 +176,17 @@ module ids_mbp_nbr
             win_above <= win_right;
             win_x     <= mb_x + 1'b1;
             win_valid <= 1'b0;
-            if ((MB_X_W + 1)'(mb_x) + 1'b1 < width) fill <= FILL_SHIFT;
-          end else if (load_valid && !win_match) begin
+            if (start_shift && !line_rd_en) fill <= FILL_RIGHT;
+          end else if (start_fill) begin
             win_x     <= mb_x;
             win_y     <= pair_y;
             win_valid <= 1'b0;
-            fill      <= FILL_LEFT;
+            fill      <= line_rd_en ? FILL_ABOVE : FILL_LEFT;
           end
         end
-        FILL_LEFT: begin
-          win_left <= line_rd_in ? line_rd : '0;
-          fill     <= FILL_ABOVE;
-        end
-        FILL_ABOVE: begin
-          win_above <= line_rd_in ? line_rd : '0;
-          fill      <= FILL_RIGHT;
-        end
-        FILL_RIGHT, FILL_SHIFT: begin
-          win_right <= line_rd_in ? line_rd : '0;
-          win_valid <= 1'b1;
-          fill      <= FILL_IDLE;
-        end
+        FILL_LEFT: if (line_rd_en) fill <= FILL_ABOVE;
+        FILL_ABOVE: if (line_rd_en) fill <= FILL_RIGHT;
+        FILL_RIGHT: if (line_rd_en) fill <= FILL_IDLE;
         default: fill <= FILL_IDLE;
       endcase
     end

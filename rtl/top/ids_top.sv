@@ -108,6 +108,10 @@ module ids_top
   ids_pred_if pred ();
   ids_recon_if recon ();
   ids_pix_if wb_pix ();
+  ids_spill_if nbr_spill ();
+  ids_spill_if nbctx_spill ();
+  ids_spill_if ipr_spill ();
+  ids_spill_if dbf_spill ();
 
   err_vec_t cavlc_err;
   err_vec_t cabac_err;
@@ -196,19 +200,21 @@ module ids_top
   ids_mbp #(
       .SMALL(SMALL)
   ) u_mbp (
-      .clk     (clk),
-      .rst_n   (core_rst_n),
-      .pic     (pic.mbp),
-      .slice   (slice.mbp),
-      .syn     (syn.dst),
-      .nb      (nb.mbp),
-      .itq_info(itq_info.src),
-      .ipr_info(ipr_info.src),
-      .dbf_info(dbf_info.src),
-      .ref_part(ref_part.src),
-      .mci_part(mci_part.src),
-      .col_rd  (col_rd.client),
-      .col_wr  (col_wr.client)
+      .clk        (clk),
+      .rst_n      (core_rst_n),
+      .pic        (pic.mbp),
+      .slice      (slice.mbp),
+      .syn        (syn.dst),
+      .nb         (nb.mbp),
+      .itq_info   (itq_info.src),
+      .ipr_info   (ipr_info.src),
+      .dbf_info   (dbf_info.src),
+      .ref_part   (ref_part.src),
+      .mci_part   (mci_part.src),
+      .col_rd     (col_rd.client),
+      .col_wr     (col_wr.client),
+      .nbr_spill  (nbr_spill.store),
+      .nbctx_spill(nbctx_spill.store)
   );
 
   // ==========================================================================
@@ -257,7 +263,8 @@ module ids_top
       .info (ipr_info.dst),
       .resid(resid.dst),
       .pred (pred.dst),
-      .recon(recon.src)
+      .recon(recon.src),
+      .spill(ipr_spill.store)
   );
 
   ids_dbf #(
@@ -268,7 +275,8 @@ module ids_top
       .pic  (pic.user),
       .info (dbf_info.dst),
       .recon(recon.dst),
-      .pix  (wb_pix.src)
+      .pix  (wb_pix.src),
+      .spill(dbf_spill.store)
   );
 
   // ==========================================================================
@@ -288,6 +296,10 @@ module ids_top
       .col_wr       (col_wr.server),
       .ref_rd       (ref_rd.server),
       .wb           (wb_pix.dst),
+      .nbr_spill    (nbr_spill.engine),
+      .nbctx_spill  (nbctx_spill.engine),
+      .ipr_spill    (ipr_spill.engine),
+      .dbf_spill    (dbf_spill.engine),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

@@ -163,6 +163,20 @@ module ids_axi_tb
   assign pix_ready = pix.ready;
 
   // ==========================================================================
+  // Line stores, idle
+  // ==========================================================================
+  ids_spill_if spill[SPILL_STORES] ();
+
+  for (genvar s = 0; s < SPILL_STORES; s++) begin : g_store
+    assign spill[s].rec_beats = 5'd1;
+    assign spill[s].pair_rows = 1'b0;
+    assign spill[s].put_valid = 1'b0;
+    assign spill[s].put_data  = '0;
+    assign spill[s].put_recs  = '0;
+    assign spill[s].slot_free = 1'b0;
+  end
+
+  // ==========================================================================
   // Design under test
   // ==========================================================================
   ids_axi #(
@@ -179,6 +193,10 @@ module ids_axi_tb
       .col_wr       (wr[1].server),
       .ref_rd       (rd[3].server),
       .wb           (pix.dst),
+      .nbr_spill    (spill[0].engine),
+      .nbctx_spill  (spill[1].engine),
+      .ipr_spill    (spill[2].engine),
+      .dbf_spill    (spill[3].engine),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

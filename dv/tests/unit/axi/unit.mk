@@ -4,7 +4,7 @@
 
 AXI_TB_DIR  := $(BUILD)/unit/axi
 AXI_TB_SRCS := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv \
-               rtl/if/ids_wr_if.sv rtl/if/ids_pix_if.sv rtl/common/ids_fifo.sv \
+               rtl/if/ids_wr_if.sv rtl/if/ids_pix_if.sv rtl/if/ids_spill_if.sv rtl/common/ids_fifo.sv \
                rtl/common/ids_ram_1r1w.sv -f rtl/axi/axi.f \
                dv/checkers/ids_rd_if_chk.sv dv/checkers/ids_wr_if_chk.sv \
                dv/checkers/ids_axi_chk.sv dv/checkers/ids_axi_bind.sv \

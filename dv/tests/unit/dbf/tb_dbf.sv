@@ -100,6 +100,13 @@ module tb_dbf
   assign pix_data      = pix.data;
   assign pix_last      = pix.last;
 
+  // Pictures of the unit test fit the window, so nothing is spilled.
+  ids_spill_if spill ();
+
+  assign spill.put_ready  = 1'b0;
+  assign spill.fill_valid = 1'b0;
+  assign spill.fill_data  = '0;
+
   ids_dbf #(
       .SMALL(SMALL)
   ) u_dut (
@@ -108,7 +115,8 @@ module tb_dbf
       .pic  (pic.user),
       .info (info.dst),
       .recon(recon.dst),
-      .pix  (pix.src)
+      .pix  (pix.src),
+      .spill(spill.store)
   );
 
 endmodule

@@ -5,7 +5,8 @@
 DBF_TB_DIR  := dv/tests/unit/dbf
 DBF_SOURCES := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_dbfinfo_if.sv \
                rtl/if/ids_recon_if.sv rtl/if/ids_pix_if.sv \
-               rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+               rtl/if/ids_spill_if.sv rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+               rtl/common/ids_line_store.sv \
                $(shell cat rtl/dbf/dbf.f) dv/checkers/ids_dbf_chk.sv \
                $(DBF_TB_DIR)/tb_dbf.sv
 

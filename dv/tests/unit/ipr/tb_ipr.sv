@@ -110,6 +110,13 @@ module tb_ipr
   assign recon_blk     = recon.blk;
   assign recon_pix     = recon.pix;
 
+  // Pictures of the unit test fit the window, so nothing is spilled.
+  ids_spill_if spill ();
+
+  assign spill.put_ready  = 1'b0;
+  assign spill.fill_valid = 1'b0;
+  assign spill.fill_data  = '0;
+
   ids_ipr #(
       .SMALL(SMALL)
   ) u_dut (
@@ -119,7 +126,8 @@ module tb_ipr
       .info (info.dst),
       .resid(resid.dst),
       .pred (pred.dst),
-      .recon(recon.src)
+      .recon(recon.src),
+      .spill(spill.store)
   );
 
 endmodule

@@ -5,7 +5,8 @@
 IPR_TB_DIR  := dv/tests/unit/ipr
 IPR_SOURCES := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_mbinfo_if.sv \
                rtl/if/ids_resid_if.sv rtl/if/ids_pred_if.sv rtl/if/ids_recon_if.sv \
-               rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+               rtl/if/ids_spill_if.sv rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+               rtl/common/ids_line_store.sv \
                $(shell cat rtl/ipr/ipr.f) dv/checkers/ids_ipr_chk.sv \
                $(IPR_TB_DIR)/tb_ipr.sv
 

@@ -246,24 +246,46 @@ module ids_mbp_tb
   assign col_wr.rsp_tag   = wr_rsp_tag;
 
   // ==========================================================================
+  // Spill memory of the two line stores
+  // ==========================================================================
+  ids_spill_if nbr_spill ();
+  ids_spill_if nbctx_spill ();
+
+  ids_spill_model u_nbr_spill (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pic_start(pic_start),
+      .spill    (nbr_spill.engine)
+  );
+
+  ids_spill_model u_nbctx_spill (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pic_start(pic_start),
+      .spill    (nbctx_spill.engine)
+  );
+
+  // ==========================================================================
   // Unit under test
   // ==========================================================================
   ids_mbp #(
       .SMALL(SMALL)
   ) u_mbp (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .pic     (pic.mbp),
-      .slice   (slice.mbp),
-      .syn     (syn.dst),
-      .nb      (nb.mbp),
-      .itq_info(itq_info.src),
-      .ipr_info(ipr_info.src),
-      .dbf_info(dbf_info.src),
-      .ref_part(ref_part.src),
-      .mci_part(mci_part.src),
-      .col_rd  (col_rd.client),
-      .col_wr  (col_wr.client)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pic        (pic.mbp),
+      .slice      (slice.mbp),
+      .syn        (syn.dst),
+      .nb         (nb.mbp),
+      .itq_info   (itq_info.src),
+      .ipr_info   (ipr_info.src),
+      .dbf_info   (dbf_info.src),
+      .ref_part   (ref_part.src),
+      .mci_part   (mci_part.src),
+      .col_rd     (col_rd.client),
+      .col_wr     (col_wr.client),
+      .nbr_spill  (nbr_spill.store),
+      .nbctx_spill(nbctx_spill.store)
   );
 
 endmodule

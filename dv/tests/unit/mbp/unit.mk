@@ -7,9 +7,11 @@ MBP_BUILD := $(BUILD)/unit/mbp
 MBP_SRC   := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv rtl/if/ids_wr_if.sv \
              rtl/if/ids_slice_if.sv rtl/if/ids_mbsyn_if.sv rtl/if/ids_nbctx_if.sv \
              rtl/if/ids_mbinfo_if.sv rtl/if/ids_dbfinfo_if.sv rtl/if/ids_mvpart_if.sv \
-             rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+             rtl/if/ids_spill_if.sv rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
+             rtl/common/ids_line_store.sv \
              $(shell cat rtl/mbp/mbp.f) dv/checkers/ids_rd_if_chk.sv dv/checkers/ids_wr_if_chk.sv \
-             dv/checkers/ids_mbp_chk.sv dv/checkers/ids_mbp_bind.sv $(MBP_DIR)/ids_mbp_tb.sv
+             dv/checkers/ids_mbp_chk.sv dv/checkers/ids_mbp_bind.sv $(MBP_DIR)/ids_spill_model.sv \
+             $(MBP_DIR)/ids_mbp_tb.sv
 MBP_CPP   := $(MBP_DIR)/tb_mbp.cpp $(MBP_DIR)/mbp_model.cpp
 
 .PHONY: test-mbp
@@ -32,10 +34,10 @@ test-mbp: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/small/Vids_mbp_tb
 
 TEST_TARGETS += test-mbp
 
-# test-mbp runs the reference model traces of x264 streams too. The small
-# build keeps 16 columns of neighbour line store, so its wider streams run as
-# a test of their own, on a build of their own because targets run in
-# parallel.
+# test-mbp runs the reference model traces of x264 streams too. Streams
+# wider than the 16-column window of the small build spill their line stores
+# to a behavioural spill memory, and run as a test of their own, on a build
+# of their own because targets run in parallel.
 .PHONY: test-mbp-trace-small-wide
 
 test-mbp-trace-small-wide: $(MBP_BUILD)/small-wide/Vids_mbp_tb

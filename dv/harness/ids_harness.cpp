@@ -36,6 +36,9 @@ static void usage() {
       "  --latency random|fixed random 20..300, or fixed 200 with no backpressure\n"
       "  --ready P              ready and valid percentage for random latency\n"
       "  --in-order             no reordering across IDs\n"
+      "  --stall MODE           w-spill, b, r or ref-slots: windows of stalls on one channel\n"
+      "  --stall-period N       cycles from one stall window to the next\n"
+      "  --stall-length N       cycles of each stall window\n"
       "  --hang N               cycles without AXI transfer that count as a hang\n"
       "  --mb-limit N           watchdog cycles per macroblock\n"
       "  --allow-errors         damaged stream: error flags and concealment allowed\n"
@@ -76,6 +79,9 @@ int main(int argc, char **argv) {
     else if (arg == "--mb-limit") options.mb_cycle_limit = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--seed") options.seed = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--in-order") memory.reorder = false;
+    else if (arg == "--stall") memory.stall = next();
+    else if (arg == "--stall-period") memory.stall_period = std::atoi(next().c_str());
+    else if (arg == "--stall-length") memory.stall_length = std::atoi(next().c_str());
     else if (arg == "--allow-errors") options.allow_errors = true;
     else if (arg == "--motion-write-error") options.motion_write_error = std::atoi(next().c_str());
     else if (arg == "--target-cycles") options.target_cycles = std::atof(next().c_str());
@@ -102,6 +108,11 @@ int main(int argc, char **argv) {
   if (options.scenario == "reject-decode") {
     options.scenario           = "reject";
     options.reject_then_decode = true;
+  }
+  if (!memory.stall.empty() && memory.stall != "w-spill" && memory.stall != "b" &&
+      memory.stall != "r" && memory.stall != "ref-slots") {
+    std::printf("FAIL %s: unknown stall mode %s\n", name.c_str(), memory.stall.c_str());
+    return 2;
   }
   if (options.queue_depth < 1 || options.queue_depth > 4) {
     std::printf("FAIL %s: queue depth must be 1 to 4\n", name.c_str());

@@ -501,7 +501,17 @@ void Host::print_metrics() {
     text += format(", reference bytes/inter MB %.1f", ref_per_mb);
   text += format(", read occupancy mean %.2f peak %d",
                  ratio(bench_.memory.reads_busy_sum, bench_.memory.cycle), bench_.memory.reads_peak);
+  text += format(", spill bytes/MB %.1f, co-located bytes/MB %.1f",
+                 ratio((bench_.memory.spill_read_beats + bench_.memory.spill_write_beats) * 16, total_mbs),
+                 ratio((bench_.memory.col_read_beats + bench_.memory.col_write_beats) * 16, total_mbs));
+  if (!bench_.memory.config().stall.empty())
+    text += format(", stall %s hit %llu cycles", bench_.memory.config().stall.c_str(),
+                   (unsigned long long)bench_.memory.stall_hits);
   report_.info(text);
+
+  // A stall that never met spill traffic tested nothing
+  if (!bench_.memory.config().stall.empty() && bench_.memory.stall_hits == 0)
+    report_.fail("stall " + bench_.memory.config().stall + " never held spill traffic back");
 
   // Targets, measured only on a complete run
   if (options_.target_cycles > 0 || options_.target_ref_bytes > 0) {

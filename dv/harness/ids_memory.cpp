@@ -70,6 +70,11 @@ bool AxiMemory::chance(int percent) {
   return int(random_() % 100) < percent;
 }
 
+bool AxiMemory::stall_window() const {
+  if (config_.stall.empty() || config_.stall_period <= 0) return false;
+  return int(cycle % uint64_t(config_.stall_period)) < config_.stall_length;
+}
+
 int AxiMemory::latency() {
   if (config_.latency_max <= config_.latency_min) return config_.latency_min;
   return config_.latency_min + int(random_() % uint64_t(config_.latency_max - config_.latency_min + 1));
@@ -135,6 +140,7 @@ void AxiMemory::reset() {
   w_early_.clear();
   responses_.clear();
   reads_outstanding_  = 0;
+  ref_reads_          = 0;
   writes_outstanding_ = 0;
   r_active_           = false;
   b_active_           = false;
@@ -157,6 +163,13 @@ void AxiMemory::drive(AxiPorts &ports) {
   next.wready  = chance(config_.ready_percent);
   next.arready = chance(config_.ready_percent);
 
+  bool window = stall_window();
+  if (window && config_.stall == "w-spill" && !writes_.empty() && spill_id(writes_.front().id)) {
+    next.wready = false;
+    stall_hits++;
+  }
+  if (window && config_.stall == "ref-slots" && ref_reads_ >= config_.max_reads) stall_hits++;
+
   // Read data: hold an unaccepted beat, else pick a burst and a beat
   if (driven_.rvalid && !r_fire_) {
     std::memcpy(next.rdata, driven_.rdata, kBeatBytes);
@@ -171,6 +184,11 @@ void AxiMemory::drive(AxiPorts &ports) {
       uint64_t              oldest_ready = UINT64_MAX;
       for (auto &entry : reads_) {
         if (entry.second.empty() || entry.second.front().ready > cycle) continue;
+        if (window && config_.stall == "r") {
+          if (spill_id(entry.first)) stall_hits++;
+          continue;
+        }
+        if (window && config_.stall == "ref-slots" && entry.first >= kRefIdFirst) continue;
         ready_ids.push_back(entry.first);
         if (entry.second.front().ready < oldest_ready) {
           oldest_ready = entry.second.front().ready;
@@ -202,8 +220,12 @@ void AxiMemory::drive(AxiPorts &ports) {
     if (!b_active_) {
       std::vector<uint32_t> ready_ids;
       for (auto &entry : responses_) {
-        if (!entry.second.empty() && entry.second.front().ready <= cycle)
-          ready_ids.push_back(entry.first);
+        if (entry.second.empty() || entry.second.front().ready > cycle) continue;
+        if (window && config_.stall == "b") {
+          if (spill_id(entry.first)) stall_hits++;
+          continue;
+        }
+        ready_ids.push_back(entry.first);
       }
       if (!ready_ids.empty()) {
         b_active_ = true;
@@ -252,8 +274,15 @@ void AxiMemory::sample(const AxiPorts &ports, bool in_reset, bool check_reset) {
   if (forbid_new_requests) {
     bool ar_pending = have_last_ && last_.arvalid && !last_.arready;
     bool aw_pending = have_last_ && last_.awvalid && !last_.awready;
-    if (ports.arvalid && !ar_pending) violation("new AR after the soft reset request");
-    if (ports.awvalid && !aw_pending) violation("new AW after the soft reset request");
+    std::ostringstream text;
+    if (ports.arvalid && !ar_pending) {
+      text << std::hex << "new AR after the soft reset request, id 0x" << ports.arid;
+      violation(text.str());
+    }
+    if (ports.awvalid && !aw_pending) {
+      text << std::hex << "new AW after the soft reset request, id 0x" << ports.awid;
+      violation(text.str());
+    }
   }
 
   // W beats of a burst come without gaps
@@ -330,6 +359,8 @@ void AxiMemory::accept_beat(const Beat &beat) {
       if ((beat.strb >> i) & 1) page(addr + i)[(addr + i) % kPageBytes] = beat.data[i];
   }
   write_beats[id_class(burst.id)]++;
+  if (spill_id(burst.id)) spill_write_beats++;
+  else if (id_class(burst.id) == 2) col_write_beats++;
 
   burst.received++;
   if (burst.received == burst.beats) {
@@ -356,6 +387,7 @@ void AxiMemory::clock() {
     if (burst.resp) error_responses++;
     reads_[burst.id].push_back(burst);
     reads_outstanding_++;
+    if (burst.id >= kRefIdFirst) ref_reads_++;
     id_reads_[burst.id]++;
     if (reads_outstanding_ > config_.max_reads) {
       std::ostringstream text;
@@ -367,8 +399,11 @@ void AxiMemory::clock() {
   if (r_fire_) {
     ReadBurst &burst = reads_[r_id_].front();
     read_beats[id_class(burst.id)]++;
+    if (spill_id(burst.id)) spill_read_beats++;
+    else if (id_class(burst.id) == 2) col_read_beats++;
     burst.sent++;
     if (burst.sent == burst.beats) {
+      if (burst.id >= kRefIdFirst) ref_reads_--;
       reads_[r_id_].pop_front();
       reads_outstanding_--;
       id_reads_[r_id_]--;

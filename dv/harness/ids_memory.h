@@ -60,7 +60,18 @@ struct MemoryConfig {
   bool     reorder         = true; // out of order across IDs
   int      max_reads       = 32;   // outstanding read bursts
   int      max_writes      = 64;   // sanity bound, above the 36 the ID rules allow
+  // Stall aimed at one channel, in windows of stall_length cycles every
+  // stall_period cycles: w-spill (W ready low under spill write data), b (no
+  // B response), r (no R burst starts), ref-slots (reference fills held, so
+  // they take every read slot)
+  std::string stall;
+  int         stall_period = 6000;
+  int         stall_length = 2500;
 };
+
+constexpr uint32_t kSpillIdFirst = 0x18;
+constexpr uint32_t kSpillIdLast  = 0x1F;
+constexpr uint32_t kRefIdFirst   = 0x20;
 
 // One access as the address checker sees it: a whole read burst, or one
 // write beat with its strobes
@@ -126,6 +137,11 @@ class AxiMemory {
   uint64_t                 reordered_reads  = 0;  // bursts returned ahead of an older one
   uint64_t                 reads_busy_sum   = 0;  // outstanding reads summed over cycles
   int                      reads_peak       = 0;
+  uint64_t                 spill_read_beats  = 0;
+  uint64_t                 spill_write_beats = 0;
+  uint64_t                 col_read_beats    = 0;
+  uint64_t                 col_write_beats   = 0;
+  uint64_t                 stall_hits        = 0;  // cycles a stall held spill traffic back
 
   void violation(const std::string &text);
 
@@ -185,7 +201,10 @@ class AxiMemory {
   std::deque<WriteBurst>                             writes_;  // AW order, awaiting data
   std::deque<Beat>                                   w_early_;
   std::map<uint32_t, std::deque<WriteResponse>>      responses_;
+  bool        stall_window() const;
+  bool        spill_id(uint32_t id) const { return id >= kSpillIdFirst && id <= kSpillIdLast; }
   int                                                reads_outstanding_  = 0;
+  int                                                ref_reads_          = 0;
   int                                                writes_outstanding_ = 0;
   int                                                class_writes_[4]    = {0, 0, 0, 0};
   std::map<uint32_t, int>                            id_reads_;

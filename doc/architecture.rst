@@ -61,7 +61,7 @@ build-dependent values are listed below. The syntax decoded is identical.
      - 4096 (256 MBs)
    * - Line stores
      - on chip, full width
-     - window of 16 MB columns, backed by the row spill engine
+     - window of 16 MB columns, spilled to memory above 16 columns
    * - Reference cache
      - 32 KB
      - 8 KB
@@ -345,6 +345,29 @@ window per list. Read occupancy follows Little's law. Each outstanding read hold
 its slot for about 204 cycles, so 8 slots carry about 23 bursts per 600-cycle
 macroblock and 32 slots about 23 bursts per 150 cycles.
 
+The read bursts per macroblock of the small build at full width are budgeted
+below against those 23. Reference fills are what remains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reads
+     - Bursts per macroblock
+     - Basis
+   * - Line store spill
+     - 2.0
+     - one burst per group: 1/2 (motion), 1/4 (entropy context), 1/4
+       (samples), 1 (deblocking rows)
+   * - Co-located records
+     - 0.5
+     - 128 bytes per macroblock in B pictures, bursts of several records
+   * - Byte stream
+     - under 0.5
+     - 256-byte bursts at QP 22
+   * - Reference fills
+     - about 19
+     - what the 8 slots leave
+
 The CABAC engine is the one loop that cannot be cut by a register. Its two-bin
 step closes in one cycle. Both candidate contexts of the second bin sit in context
 cache registers, the second bin is computed for both outcomes of the first with
@@ -386,10 +409,49 @@ banks.
 6.3 Line stores and spill
 -------------------------
 
-``ids_ipr``, ``ids_dbf`` and ``ids_mbp`` each keep a line store of the macroblock
-row above. In the large build each is an on-chip RAM indexed by macroblock column.
-In the small build each is a window of 16 columns, which the row spill engine in
-``ids_axi`` backs with the spill region.
+``ids_mbp`` (motion and entropy neighbour context), ``ids_ipr`` and ``ids_dbf``
+each keep a line store of the macroblock row above, one record per column. Each
+is an ``ids_line_store`` with a column-addressed write and read, a read-ready
+and a write-ready signal on which the unit stalls, and an ``ids_spill_if`` port
+to ``ids_axi``. In the large build the store is an on-chip RAM of 256 columns and
+both ready signals are high. In the small build it holds a window of 16 columns.
+A picture of at most 16 columns uses the window as a plain RAM. A wider picture
+spills, following the data-storage buffer of *A 160k-Gate H.264/AVC Decoder
+for HDTV* (Fig. 22.3.5), as described below.
+
+Every record the unit writes goes into a put queue of one burst's worth of
+records and out through the spill engine to the spill region. The engine reads
+the records back in write order into window slots the store has released, so the
+window holds the row above from a little behind the unit's column to about 13
+columns ahead of it. A unit that writes column c of a row never reads columns up
+to c of the row above again, so each write releases one slot once the first row
+is past. A read at a column not yet filled, or a write with a full put queue,
+stalls the unit. The slot of a record follows from the fill position and the
+reader's row and column, so the store needs no tags. The units keep the write
+order exact. In a spilling picture ``ids_mbp`` writes an empty entry for each
+pair that no slice covered, and ``ids_dbf`` compares full column numbers for
+its same-column bypass. A damaged stream whose slice starts at or before a
+decoded macroblock, which ``ids_cabac`` does not drop, moves the write position
+back, and the spill order of that picture's entropy context is then lost.
+
+The spill engine (``ids_axi_spill``) keeps per store the write, response, read
+and fill positions of the current picture. It writes a full aligned group of
+columns (16 beats) per burst, or one column at the end of a row, and issues the
+AW only once the put queue holds the whole group. It reads a group only after the
+B response of its write, only into released slots, and writes a column of a row
+only after the record of the row above in that column has come back, because
+both share one place in the spill region. Each store has one read ID and one
+write ID (0x18 + store), so a store has at most one burst in flight each way.
+The last row of a picture is not spilled. An AXI error on a spill burst is
+flagged as ERR_AXI and the burst counts as done, so the picture completes. The
+write-back completion waits for the engine to be idle, so no spill write
+follows a status record.
+
+The window must cover the unit's look-ahead plus one full read burst, or the
+unit waits on reads it has not released slots for. The largest group is 4
+columns and the look-ahead two columns, against 16 slots. In MBAFF pictures
+the motion, entropy context and sample stores hold one record per pair column
+and count pair rows.
 
 The ``ids_ipr`` line store is one RAM of 512-bit words, one word per macroblock
 column. A word holds the two bottom rows of the pair row above, before

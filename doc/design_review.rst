@@ -109,9 +109,10 @@ The first review's findings are listed below.
      - Long bursts for sequential traffic, a reserved read slot only while
        its class has a request, and a cache set index that keeps the column
        band resident. The size and the targets stand.
-     - ``test-ref-small`` throughput case, ``perf-small-qp*``
-     - run, missed (632 cycles and 1,490 bytes per bi-predicted macroblock
-       in the unit test); top-level figures wait for the row spill engine
+     - ``test-ref-small`` throughput case, ``perf-small-qp*``,
+       ``perf-small-1920-qp*``
+     - run; the unit test's bi-predicted case misses (632 cycles and 1,490
+       bytes per macroblock), the top-level streams meet both targets
    * - 10
      - Sets indexed by address bits with a 2048-byte pitch send every row
        of a column band to one set.
@@ -151,8 +152,10 @@ The first review's findings are listed below.
      - high
      - Little's-law budget, long bursts for spill and co-located records,
        one 128-byte fill when both lines of a row miss.
-     - read occupancy printed by every ``test-top`` case
-     - run, reported
+     - read occupancy printed by every ``test-top`` case, spill reads
+       against reference fills in ``spill-refs-2048``
+     - run, reported; mean occupancy 5.3 to 6.1 of 8 on the small
+       build's throughput streams
 
 3. Cases of the second review
 =============================

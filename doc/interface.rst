@@ -443,7 +443,8 @@ Offset  Bits   Field                            Meaning
 Offsets 0x24, 0x30 to 0x3F and every bit not listed are reserved. The large build
 ignores SPILL_BASE. In the small build the spill region is 2,048 bytes per
 macroblock column of the picture (256 KB at 128 columns) and belongs to the block
-while a picture of this parameter block is in flight.
+while a picture of this parameter block is in flight. Its layout is given in
+section 6.7.
 
 The scaling matrices follow at 0x40. They are the weight-scale matrices after the
 fall-back rules of ITU-T H.264, clause 7.4.2.1.1 (Flat_4x4_16 and Flat_8x8_16 when
@@ -595,6 +596,33 @@ the current slot's buffers, each exactly once per picture. Bytes of a line beyon
 the width are never written. Reads of reference pictures stay inside the buffers
 of the slots the DPB table lists.
 
+6.7 Spill region
+----------------
+
+In the small build a picture wider than 16 macroblocks keeps its line stores in
+the spill region at SPILL_BASE. A picture of WIDTH_MBS columns gives each of the
+four line stores 512 x WIDTH_MBS bytes, store n starting at SPILL_BASE + 512 x
+WIDTH_MBS x n. The record of column c sits at the store's start + STRIDE x c and
+holds the bottom edge of the macroblock (or MBAFF pair) of that column in the
+latest row written. A record fills the first 16-byte beats of its slot. The other
+beats of the slot are written as zero. The stores are listed below.
+
+=====  ============================  =======  ======  ==========================
+Store  Contents                      Record   STRIDE  Columns per full burst
+=====  ============================  =======  ======  ==========================
+0      motion and intra modes        6 beats  128     2
+1      entropy neighbour context     3 beats  64      4
+2      unfiltered bottom samples     4 beats  64      4
+3      deblocking rows, parameters   9 beats  256     1
+=====  ============================  =======  ======  ==========================
+
+Each store writes a row's records in column order as bursts of a full group of
+columns, aligned to the burst size, and single columns at the end of the row. It
+reads them back in the same order while the next row is decoded. The last row of
+a picture is not written. The region's contents have no meaning to the host and
+are not kept from one picture to the next. A picture of at most 16 columns makes
+no access to the region.
+
 7. Interrupt
 ============
 
@@ -623,7 +651,7 @@ status record write        16      STATUS_ADDR
 frame write-back           4       plane base + PITCH x y + 64 x (mb_x / 4)
 co-located motion          1..16   inside the motion buffers
 reference fill             4, 8    inside the luma and chroma buffers of references
-row spill (small build)    1..16   inside the spill region
+row spill (small build)    1..16   SPILL_BASE + 512 x WIDTH_MBS x store + STRIDE x c
 =========================  ======  ===============================================
 
 A byte stream read may cover bytes before STREAM_ADDR and after its end inside

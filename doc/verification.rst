@@ -176,6 +176,14 @@ timing modes are listed below. All random choices come from the seed.
        the cycle and bandwidth targets
    * - ``--in-order``
      - responses in issue order
+   * - ``--stall MODE``
+     - in the first ``--stall-length`` (2,500) cycles of every
+       ``--stall-period`` (6,000), one channel is held: ``w-spill`` keeps
+       WREADY low while a spill burst is at the head of W, ``b`` starts no B
+       response, ``r`` starts no R burst, ``ref-slots`` starts no reference
+       fill response. The model counts the cycles in which the stall held
+       spill traffic back (for ``ref-slots``, cycles with every read slot
+       taken by reference fills)
 
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
@@ -312,14 +320,68 @@ Each run reports the measurements listed below.
        those pictures
    * - read occupancy
      - outstanding reads, mean over all cycles and peak
+   * - spill bytes per macroblock
+     - read and write beats on IDs 0x18 to 0x1F times 16, divided by the
+       macroblocks of the completed pictures
+   * - co-located bytes per macroblock
+     - read and write beats on IDs 0x10 to 0x17 times 16, divided the same
+       way
 
 The targets of requirement 5 are checked on runs with ``--latency fixed``.
 ``--target-cycles`` and ``--target-ref-bytes`` fail a complete run whose
 average is above the target, and a run that does not complete fails because
 its figures cannot be measured. The throughput set is ``perf-large-qp22`` to
-``perf-small-qp30``. The CABAC figure of 1.5 bins per cycle cannot be seen at
+``perf-small-qp30`` at 640x368 and the ``perf-*-3840-*`` and ``perf-*-1920-*``
+streams at full width. The CABAC figure of 1.5 bins per cycle cannot be seen at
 the ports and is left to the CABAC unit test. ``perf-qp22-i`` reports the
 cycles per macroblock of QP 22 I pictures beside it.
+
+The figures of the full-width throughput streams, measured by ``make
+test-top-later`` on this revision, are listed below. Cycles are per
+macroblock, overall and per picture type, bytes per inter macroblock for
+reference reads and per macroblock for spill traffic, and occupancy is the mean
+number of outstanding reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Cycles (I, P, B)
+     - Reference bytes
+     - Spill bytes
+     - Occupancy
+   * - ``perf-large-3840-qp22``
+     - 126.4 (130.8, 120.4, 127.2)
+     - 662.7
+     - 0
+     - 12.94 of 32
+   * - ``perf-large-3840-qp26``
+     - 127.5 (177.1, 106.2, 113.2)
+     - 587.5
+     - 0
+     - 12.77 of 32
+   * - ``perf-large-3840-qp30``
+     - 100.0 (91.4, 95.3, 106.7)
+     - 550.4
+     - 0
+     - 13.81 of 32
+   * - ``perf-small-1920-qp22``
+     - 377.4 (297.1, 308.3, 452.0)
+     - 632.2
+     - 896.0
+     - 5.25 of 8
+   * - ``perf-small-1920-qp26``
+     - 373.2 (251.5, 282.3, 479.4)
+     - 660.8
+     - 896.0
+     - 5.58 of 8
+   * - ``perf-small-1920-qp30``
+     - 332.8 (234.9, 255.6, 420.4)
+     - 639.6
+     - 896.0
+     - 5.65 of 8
+
+Co-located records cost 184 to 192 bytes per macroblock on these streams.
 
 6. Test plan
 ============
@@ -451,6 +513,27 @@ also runs every check of section 3.
        outstanding, then a clean decode
      - default
      - Rst, F7, Acc
+   * - ``spill-w-1920``, ``spill-b-2048``, ``spill-r-1920``,
+       ``spill-refs-2048``
+     - row spill of the small build against write-back and reference
+       traffic at 1920 and 2048 wide (four macroblock rows, I and P), with a
+       stall window of 3,000 cycles in every 5,000 aimed at one channel: W
+       ready low while spill write data is at the head of W, no B response,
+       no R burst started, and reference fills held until they take all
+       eight read slots. A run whose stall never held spill traffic back
+       fails
+     - default
+     - R4, R3, F9, F14
+   * - ``spill-random-1920``, ``spill-random-2048``
+     - the same widths, CABAC, with random latency and ready and valid at 40%
+       and 60%, seeds 6 and 7
+     - default
+     - R4, R3
+   * - ``spill-reset-hard``, ``spill-reset-soft``
+     - each reset in picture 1 of a spilling picture, 40,000 and 30,000
+       cycles in, with spill reads and writes in flight, then a clean decode
+     - default
+     - R4, Rst, F7
    * - ``reject``, ``reject-small``
      - every set-up check of the Interface Specification, section 5.2, alone
        and two together, error responses on the parameter block and DPB
@@ -555,6 +638,13 @@ also runs every check of section 3.
        latency
      - later
      - R5, F1, F8, F9, F14
+   * - ``perf-large-3840-qp22`` to ``-qp30``, ``perf-small-1920-qp22`` to
+       ``-qp30``
+     - the throughput set at full width, 3840x64 on the large build and
+       1920x128 on the small build (960 macroblocks, four pictures), where
+       the small build spills its line stores
+     - later
+     - R5, R4, F9, F14
 
 6.4 Not covered
 ---------------
@@ -633,13 +723,33 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - Row spill engine (small build)
-     - Not built. The small build's line stores in ``ids_mbp``, ``ids_ipr``
-       and ``ids_dbf`` hold 16 macroblock columns, so the small build decodes
-       pictures up to 256 pixels wide. ``test-mbp-trace-small-wide`` (XFAIL),
-       ``size-2048-small``, ``perf-cavlc-small`` and ``perf-small-qp22``,
-       ``-qp26`` and ``-qp30`` fail for this reason, and the small build's
-       cycle and byte targets are not measured at the top level.
+   * - Quiesce after the soft reset request
+     - ``ids_cmd`` sets STATUS.SOFT_RESET from the registered request but
+       raises quiesce only in the cycle after that, so a new AR or AW can be
+       shown in that one cycle, against the Interface Specification (section
+       3.2). ``spill-reset-soft`` failed once on it, with a write-back AW two
+       cycles after the CTRL write, on a revision whose ``ids_mbp`` timing
+       differed by a cycle. It passes on this revision.
+   * - Spill order on damaged streams
+     - Found by reasoning, not by a test. In a picture wider than 16
+       columns on the small build, a CABAC slice that starts at or before a
+       decoded macroblock moves the entropy context store's write position
+       back. The records then leave the spill order, the line store checker
+       stops the simulation, and in silicon the entropy context of later rows
+       of that picture is wrong. No damaged stream is run wider than 16
+       columns. The empty entries that ``ids_mbp`` writes for pairs no slice
+       covered are written only in spilling pictures. Enabled in narrow
+       pictures as well, on a revision whose motion store read its window
+       one cycle later, they made the small ``test-mbp`` run (seeds 3 and 7)
+       stop making progress in a damaged picture, with every macroblock out
+       and one partition marker missing. The cause was not found, so the
+       same can happen in a damaged spilling picture.
+   * - Spill error responses
+     - An AXI error on a spill burst is flagged and counted like any other
+       and the burst counts as done, so the picture completes. No top-level
+       test injects one, because the stale neighbour data that follows makes
+       the frames differ from ffmpeg's and the harness has no mode that
+       checks such a picture without its frames.
    * - MBAFF in ``ids_dbf``
      - Not built. Mixed frame and field edge filtering is missing, so
        ``mbaff`` and ``mbaff-small`` stop on the ``ids_dbf`` raster-order
@@ -652,7 +762,10 @@ Each line gives the reason.
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
        600 and 1,000. Replacement is round robin, with no policy that keeps
-       the current column band resident.
+       the current column band resident. On the x264 throughput streams the
+       small build meets both targets (``perf-small-qp*`` and
+       ``perf-small-1920-qp*``), so the case is a worst case that the
+       streams do not reach.
    * - CAVLC throughput
      - 1.65 to 2.5 cycles per coefficient on x264 streams
        (``test-cavlc``), against an aim of about one.

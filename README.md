@@ -61,36 +61,44 @@ says otherwise.
   six-tap and bilinear interpolation, explicit and implicit weighting.
 - Every intra mode with the 8x8 reference filter, reconstruction, and
   deblocking of frame macroblocks in every deblocking mode.
+- Line stores of 16 columns in the small build, spilled to memory by the row
+  spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not built yet: the row spill engine of the small build (which therefore
-decodes pictures up to 256 pixels wide), MBAFF in deblocking, and timing
-closure beyond the CABAC arithmetic engine. Intra prediction handles MBAFF
-pairs against the reference model in its unit test but has not yet run in an
-MBAFF picture at the top level. The full list is in `doc/verification.rst`,
-section 8.
+Not built yet: MBAFF in deblocking, and timing closure beyond the CABAC
+arithmetic engine. Intra prediction handles MBAFF pairs against the reference
+model in its unit test but has not yet run in an MBAFF picture at the top
+level. The full list is in `doc/verification.rst`, section 8.
 
 ## Measured results
 
-The figures below were measured on this revision by the make targets named.
-The cycle figures use the harness's fixed 200-cycle memory latency on the
-throughput set (x264, 640x368, IBBP, CABAC, 920 macroblocks a picture).
+The figures below were measured by the make targets named. The cycle figures
+use the harness's fixed 200-cycle memory latency on the throughput set (x264,
+IBBP, CABAC, 640x368 with 920 macroblocks a picture, and 3840x64 or 1920x128
+with 960). The large build's 640x368 figures and the CABAC figures come from
+the revision before the row spill engine and were not rerun on this one.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Cycles per macroblock, large build, QP 22 / 26 / 30 | at most 150 | 134.8 / 123.3 / 102.7 | `make test-top-later` (`perf-large-qp*`) |
 | Reference bytes per inter macroblock, large build, QP 22 / 26 / 30 | at most 1,000 | 729.5 / 727.1 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.83 | `make test-cabac` |
-| Cycles per macroblock, small build | at most 600 | not measured (row spill engine not built) | `perf-small-qp*` |
+| Cycles per macroblock, small build, QP 22 / 26 / 30, 640x368 | at most 600 | 429.9 / 421.9 / 335.6 | `make test-top-later` (`perf-small-qp*`) |
+| Reference bytes per inter macroblock, small build, QP 22 / 26 / 30, 640x368 | at most 1,000 | 818.1 / 774.0 / 596.9 | `make test-top-later` (`perf-small-qp*`) |
+| Cycles per macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 150 | 126.4 / 127.5 / 100.0 | `make test-top-later` (`perf-large-3840-qp*`) |
+| Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 662.7 / 587.5 / 550.4 | `make test-top-later` (`perf-large-3840-qp*`) |
+| Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 377.4 / 373.2 / 332.8 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 632.2 / 660.8 / 639.6 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Spill bytes per macroblock, small build, 1920x128 and 640x368 | none set | 896.0 and 979.5 | `make test-top-later` (`perf-small-1920-qp*`) |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
 
 The tests below pass on this revision.
 
 | Set | Result | Make target |
 |---|---|---|
-| Unit tests of every unit, top-level default set, reference model check, project-written streams | 17 passed, 0 failed, 1 expected failure (`test-mbp-trace-small-wide`) | `make test` |
-| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four | 28 of 28 | `make test-top` |
-| Top-level full set, project-written streams included | 45 of 49 | `make test-top-full` |
-| Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096 | every case except MBAFF and the small build past 16 columns | `make test-top-later` |
+| Unit tests of the units the row spill engine touches (`test-mbp`, `test-mbp-trace-small-wide`, `test-ipr`, `test-dbf`, `test-unit-axi`, `test-ref-large`, `test-ref-small`) | every target passes; the other unit tests, the model check and the project-written streams were not rerun on this revision | `make test` |
+| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four, row spill of the small build at 1920 and 2048 wide under stalls of each AXI channel, random backpressure and both resets | 36 of 36 | `make test-top` |
+| Top-level full set, project-written streams included | 45 of 49 on the previous revision, not rerun in full; `size-2048-small` and `perf-cavlc-small`, two of the four that failed, pass on this revision | `make test-top-full` |
+| Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096, throughput at full width | every case except MBAFF; on this revision only the throughput streams of both builds were rerun | `make test-top-later` |
 | Reference model against ffmpeg, MBAFF included | 44 of 44 streams | `make model-check` |
 
 ## Repository

@@ -334,7 +334,8 @@ the budget.
      - three-cycle recursion per intra 4x4 block, one block per cycle inter
    * - ``ids_dbf``
      - 60
-     - 48 line segments at four per cycle, plus turnaround
+     - 48 edge segments of four lines at one per cycle (56 for a frame
+       macroblock under a field pair), three cycles to start
    * - ``ids_axi`` write-back
      - 24
      - 24 beats of 16 bytes
@@ -357,7 +358,8 @@ below against those 23. Reference fills are what remains.
    * - Line store spill
      - 2.0
      - one burst per group: 1/2 (motion), 1/4 (entropy context), 1/4
-       (samples), 1 (deblocking rows)
+       (samples), 2 per pair column (deblocking rows, MBAFF pairs counted as
+       one column)
    * - Co-located records
      - 0.5
      - 128 bytes per macroblock in B pictures, bursts of several records
@@ -429,19 +431,26 @@ is past. A read at a column not yet filled, or a write with a full put queue,
 stalls the unit. The slot of a record follows from the fill position and the
 reader's row and column, so the store needs no tags. The units keep the write
 order exact. In a spilling picture ``ids_mbp`` writes an empty entry for each
-pair that no slice covered, and ``ids_dbf`` compares full column numbers for
-its same-column bypass. A damaged stream whose slice starts at or before a
+pair that no slice covered, and ``ids_dbf_store`` compares full column numbers
+for its same-column bypass. A damaged stream whose slice starts at or before a
 decoded macroblock, which ``ids_cabac`` does not drop, moves the write position
 back, and the spill order of that picture's entropy context is then lost.
 
 The spill engine (``ids_axi_spill``) keeps per store the write, response, read
 and fill positions of the current picture. It writes a full aligned group of
 columns (16 beats) per burst, or one column at the end of a row, and issues the
-AW only once the put queue holds the whole group. It reads a group only after the
+AW only once the put queue holds the whole group. A record longer than one
+burst (the 17-beat deblocking record) takes a column slot of 32 beats and
+travels as two bursts, its first 16 beats and the rest, with no padding. The
+second write burst follows the first in the same state machine, and the
+column's write is acknowledged at the second B response. The second read burst
+is issued once the first has returned, and only then does the read position
+move on and the slot credit fall. It reads a group only after the
 B response of its write, only into released slots, and writes a column of a row
 only after the record of the row above in that column has come back, because
 both share one place in the spill region. Each store has one read ID and one
-write ID (0x18 + store), so a store has at most one burst in flight each way.
+write ID (0x18 + store), so a store has at most one burst in flight each way,
+and the two bursts of a long record return in order.
 The last row of a picture is not spilled. An AXI error on a spill burst is
 flagged as ERR_AXI and the burst counts as done, so the picture completes. The
 write-back completion waits for the engine to be idle, so no spill write
@@ -451,7 +460,8 @@ The window must cover the unit's look-ahead plus one full read burst, or the
 unit waits on reads it has not released slots for. The largest group is 4
 columns and the look-ahead two columns, against 16 slots. In MBAFF pictures
 the motion, entropy context and sample stores hold one record per pair column
-and count pair rows.
+and count pair rows. The ``ids_dbf`` store holds one record per pair column
+and counts pair rows too.
 
 The ``ids_ipr`` line store is one RAM of 512-bit words, one word per macroblock
 column. A word holds the two bottom rows of the pair row above, before
@@ -468,6 +478,13 @@ word. Registers also hold the left pair's right column in picture rows (32 luma
 and 16 chroma rows per component) and the right column and last row of the
 current pair's top macroblock.
 
+The ``ids_dbf`` line store (``ids_dbf_store``) is one ``ids_line_store`` of
+one 2,158-bit word per macroblock column, or per pair column in MBAFF. A word holds the last eight
+luma rows and the last four rows of each chroma plane of the macroblock or
+pair, in picture order, and the deblocking parameters of the bottom block row
+of both macroblocks of the pair (the parameters of a progressive macroblock
+twice). The field flag of the pair is part of those parameters.
+
 6.4 Co-located motion
 ---------------------
 
@@ -482,12 +499,125 @@ records are tagged with their source slot and refetched when a later slice's
 RefPicList1[0] differs, because slices of one picture may order their lists
 differently.
 
+In an MBAFF frame the co-located macroblock and its 4x4 row depend on the
+frame or field mode of the current macroblock and of the co-located pair
+(ITU-T H.264, table 8-8), so a direct macroblock reads both records of the
+co-located pair. A frame macroblock over a field pair reads the field
+macroblock whose parity is nearer in POC, rows 2b and 2b + 1 for a current
+macroblock with bottom flag b, and doubles the vertical vector. A field
+macroblock over a frame pair reads rows 0 and 2 of the top macroblock for its
+upper half and of the bottom macroblock for its lower half, and halves the
+vertical vector toward zero. Under direct_8x8_inference these are the
+outer-column blocks of all four rows, which is why the record keeps all sixteen
+blocks. The prefetcher keeps both records of a pair staged until a later pair
+is needed, so the bottom macroblock reuses them without a refetch.
+
+Temporal direct reads DistScaleFactor from a table that ``ids_mbp`` builds at
+the start of each B slice, one entry a cycle. It holds 16 entries indexed by
+frame refIdxL0, and in MBAFF slices 64 more indexed by parity and field
+refIdxL0 and computed from field POCs (80 cycles in all). A field macroblock
+maps the co-located reference to the field that the co-located block used, or,
+over a frame pair, to the field of its own parity. Spatial direct compares the
+stored vertical vector unscaled for colZeroFlag. Weighting in ``ids_mci``
+follows the same rules: implicit weights use field POCs for field
+macroblocks, and explicit weights are indexed by refIdx >> 1.
+
 6.5 Write-back
 --------------
 
-``ids_dbf`` releases a row segment only when no later edge can change it. The
-write-back buffer in ``ids_axi`` combines segments of four adjacent macroblocks
-into 64-byte bursts, with WSTRB limited to the picture width at the right edge.
+``ids_dbf`` releases a row segment only when no later edge can change it. A
+segment is 16 bytes of one picture row, so a field pair leaves as 32 luma and
+16 chroma rows with its two macroblocks interleaved. The write-back buffer in
+``ids_axi`` keeps one 64-byte slot per picture row in flight (luma rows by y
+mod 64, chroma rows by y mod 32) and combines segments of four adjacent
+macroblock columns into one burst, with WSTRB limited to the picture width at
+the right edge. The segments of a row arrive in column order, and at most 38
+luma and 18 chroma rows are in flight in MBAFF, so the buffer serves both
+frame kinds unchanged.
+
+6.6 Deblocking
+--------------
+
+``ids_dbf`` filters macroblocks in decoding order, which in MBAFF is the top
+and then the bottom macroblock of each pair, pairs in raster order. It keeps
+the current macroblock in a block buffer, the left macroblock or left pair in
+two left buffers, the rows above in a top store loaded from the line store, and
+in MBAFF the finished top macroblock in a pair buffer while the bottom one is
+filtered. Blocks hold a macroblock's own rows, so the rows of a field
+macroblock are its field lines.
+
+Every edge of a macroblock is cut into segments of four lines, and each
+segment is one op in a fixed order: luma left edge, chroma left edges, luma
+inner vertical edges, chroma inner vertical edges, luma top edge, luma inner
+horizontal edges, chroma top edges, chroma inner horizontal edges. An op names
+its p and q sides as four row slices of four samples, each a pointer to a
+block and a row. The pipeline decodes the op, computes the boundary strength
+and thresholds, reads the slices, filters them in two stages and writes the
+changed samples back. Ops that share samples are at least four cycles apart,
+which covers the three-cycle read-to-write latency. The large build filters
+four lines per cycle and the small build two, so an op takes one or two
+cycles.
+
+The op pointers carry the MBAFF geometry of ITU-T H.264, clause 8.7.1 and
+table 6-4:
+
+* A left edge between pairs of the same kind maps rows one to one. Beside a
+  field pair the lines of a frame macroblock are taken by parity, so that all
+  four lines of an op have their p samples in one field macroblock. A field
+  macroblock beside a frame pair takes its p samples from alternate rows of
+  the left frame macroblocks.
+* The top edge of a frame macroblock under a field pair is filtered twice,
+  once per field, with the q rows of that parity and the p rows of the field
+  macroblock above. These are the two extra passes of four luma and four
+  chroma ops.
+* The top edge of a field macroblock uses the rows of its own parity above,
+  from the top field macroblock of a field pair above or from the bottom frame
+  macroblock of a frame pair above. The bottom macroblock of a frame pair
+  filters its top edge against the pair buffer.
+
+Boundary strength follows clause 8.7.2.1. Across a macroblock edge between a
+frame and a field macroblock (mixedModeEdgeFlag) a macroblock without intra
+prediction or coefficients gets bS 1 without a motion test. bS 4 needs a
+vertical edge or frame macroblocks on both sides, so a horizontal macroblock
+edge of a field macroblock gets 3. The vertical motion limit of field
+macroblocks is 4 in quarter frame samples, which is 2 in the field vectors
+the unit receives. References are compared as pictures: slot and parity, so
+that the two fields of one frame differ. Left-edge lines get their own bS,
+because beside a pair of the other kind each line has its own p block. Chroma
+line k of the left edge takes the bS of luma row 2k in a field macroblock
+beside a frame pair and of luma row 4 x (k / 2) + (k mod 2) otherwise.
+qPav and the indices of clause 8.7.2.2 use the QP of the p macroblock of each
+op, which with the parity grouping is one macroblock per op.
+disable_deblocking_filter_idc 2 tests the slice of the left pair or the
+macroblock above.
+
+The left macroblock or pair leaves once the current one has filtered its left
+edges, except the last three luma rows and the last chroma row (six and two in
+MBAFF), which leave from the top store once the next row has filtered its top
+edges. Beside a frame pair the upper half of the left pair is final after the
+top macroblock and leaves then, and the rest after the bottom one. The line
+store is written with the left pair in the same step.
+
+The cycles per macroblock measured by ``make test-dbf-large`` and ``make
+test-dbf-small`` without stalls are listed below, against budgets of 60 and
+240.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - Large build
+     - Small build
+   * - progressive, 256 x 2 (small build 16 x 2) macroblocks, random
+       parameters
+     - 55.6
+     - 104.5
+   * - progressive x264 stream, 11 x 9 macroblocks
+     - 56.4
+     - 103.5
+   * - MBAFF x264 streams, 8 x 4 to 10 x 6 macroblocks
+     - 57.0 to 60.0
+     - 104.3 to 106.8
 
 7. Errors and concealment
 =========================

@@ -93,15 +93,17 @@ package ids_pkg;
   localparam int unsigned SPILL_MAX_BEATS = 16;  // longest burst
   localparam int unsigned SPILL_STORE_BYTES = 512;  // per MB column and store
 
-  // Column slot of a record, a power of two of beats
+  // Column slot of a record, a power of two of beats. A record longer than
+  // one burst travels as two bursts.
   function automatic int unsigned spill_stride(input int unsigned rec_beats);
     return (rec_beats <= 1) ? 1 : (rec_beats <= 2) ? 2 : (rec_beats <= 4) ? 4 :
-        (rec_beats <= 8) ? 8 : 16;
+        (rec_beats <= 8) ? 8 : (rec_beats <= 16) ? 16 : 32;
   endfunction
 
   // Columns in one full spill burst
   function automatic int unsigned spill_burst_cols(input int unsigned rec_beats);
-    return SPILL_MAX_BEATS / spill_stride(rec_beats);
+    return (spill_stride(rec_beats) > SPILL_MAX_BEATS) ? 1 :
+        SPILL_MAX_BEATS / spill_stride(rec_beats);
   endfunction
 
   // ==========================================================================

@@ -49,11 +49,11 @@ bool parse_sps(const std::vector<uint8_t> &rbsp, Sps &sps) {
     if (sps.poc_type == 0) {
         sps.log2_max_poc_lsb = int(r.ue()) + 4;
     } else if (sps.poc_type == 1) {
-        sps.delta_poc_always_zero = r.bit();
-        r.se();
-        r.se();
-        int cycle = int(r.ue());
-        for (int i = 0; i < cycle && !r.overrun(); ++i) r.se();
+        sps.delta_poc_always_zero  = r.bit();
+        sps.offset_for_non_ref_pic = r.se();
+        sps.offset_top_to_bottom   = r.se();
+        int cycle                  = int(r.ue());
+        for (int i = 0; i < cycle && !r.overrun(); ++i) sps.offset_for_ref_frame.push_back(r.se());
     }
     sps.max_num_ref_frames = int(r.ue());
     r.bit();
@@ -84,11 +84,19 @@ void write_sps(BitWriter &w, const Sps &sps) {
     w.ue(uint32_t(sps.log2_max_frame_num - 4));
     w.ue(uint32_t(sps.poc_type));
     if (sps.poc_type == 0) w.ue(uint32_t(sps.log2_max_poc_lsb - 4));
+    if (sps.poc_type == 1) {
+        w.bit(sps.delta_poc_always_zero);
+        w.se(sps.offset_for_non_ref_pic);
+        w.se(sps.offset_top_to_bottom);
+        w.ue(uint32_t(sps.offset_for_ref_frame.size()));
+        for (int offset : sps.offset_for_ref_frame) w.se(offset);
+    }
     w.ue(uint32_t(sps.max_num_ref_frames));
     w.bit(0);
     w.ue(uint32_t(sps.width_mbs - 1));
-    w.ue(uint32_t(sps.height_mbs - 1));
-    w.bit(1);
+    w.ue(uint32_t(sps.height_mbs / (sps.frame_mbs_only ? 1 : 2) - 1));
+    w.bit(sps.frame_mbs_only);
+    if (!sps.frame_mbs_only) w.bit(sps.mbaff);
     w.bit(sps.direct_8x8_inference);
     w.bit(0);
     w.bit(0);

@@ -84,6 +84,8 @@ module ids_axi_spill
   logic [STORES-1:0][ADDR_W-1:0] store_base;
   logic [STORES-1:0][       2:0] stride_log2;
   logic [STORES-1:0][       4:0] burst_cols;
+  logic [STORES-1:0]             two_bursts;
+  logic [STORES-1:0][       3:0] tail_len;
 
   assign width    = params.width_mbs;
   assign spill_on = (width > COL_W'(WIN));
@@ -96,8 +98,12 @@ module ids_axi_spill
       store_base[s] = params.spill_base +
           (ADDR_W'(width) * ADDR_W'(s) << $clog2(SPILL_STORE_BYTES));
       stride_log2[s] = (rec_beats[s] <= 5'd1) ? 3'd0 : (rec_beats[s] <= 5'd2) ? 3'd1 :
-          (rec_beats[s] <= 5'd4) ? 3'd2 : (rec_beats[s] <= 5'd8) ? 3'd3 : 3'd4;
-      burst_cols[s] = 5'(SPILL_MAX_BEATS >> stride_log2[s]);
+          (rec_beats[s] <= 5'd4) ? 3'd2 : (rec_beats[s] <= 5'd8) ? 3'd3 :
+          (rec_beats[s] <= 5'd16) ? 3'd4 : 3'd5;
+      // A record past one burst goes as a full burst and a tail burst.
+      two_bursts[s] = (stride_log2[s] == 3'd5);
+      tail_len[s] = 4'(rec_beats[s] - 5'd17);
+      burst_cols[s] = two_bursts[s] ? 5'd1 : 5'(SPILL_MAX_BEATS >> stride_log2[s]);
     end
   end
 
@@ -125,6 +131,8 @@ module ids_axi_spill
   logic [STORES-1:0][   LIN_W-1:0] filled;
   logic [STORES-1:0][CREDIT_W-1:0] credit;
   logic [STORES-1:0]               rd_busy;
+  logic [STORES-1:0]               rd_tail;
+  logic [STORES-1:0]               wr_tail;
   logic [STORES-1:0][         4:0] wr_k;
   logic [STORES-1:0][         4:0] rd_k;
   logic [STORES-1:0]               wr_drop;
@@ -142,9 +150,10 @@ module ids_axi_spill
           (put_recs[s] >= wr_k[s]) && ((wr_lin[s] + LIN_W'(wr_k[s])) <= (filled[s] + LIN_W'(width)));
       // A record is read only after its write's B response, into slots
       // already released.
+      // The tail burst of a record follows once its first burst is in.
       rd_elig[s] = spill_on && (rd_row[s] != last_row[s]) && !rd_busy[s] &&
-          ((rd_lin[s] + LIN_W'(rd_k[s])) <= acked[s]) &&
-          (credit[s] >= CREDIT_W'(rd_k[s]));
+          (rd_tail[s] || (((rd_lin[s] + LIN_W'(rd_k[s])) <= acked[s]) &&
+          (credit[s] >= CREDIT_W'(rd_k[s]))));
     end
   end
 
@@ -163,8 +172,10 @@ module ids_axi_spill
   logic    [        STORES-1:0] w_pick;
   logic    [               4:0] w_cols_left;
   logic    [               4:0] w_beat;
-  logic    [               4:0] w_stride;
+  logic    [               4:0] w_col_last;
+  logic                         w_two;
   logic                         w_pad;
+  logic                         w_split;
   logic                         w_beat_fire;
   logic                         w_col_end;
 
@@ -176,14 +187,19 @@ module ids_axi_spill
     w_pick = pool & (~pool + 1'b1);
   end
 
-  assign w_stride = 5'(1) << stride_log2[w_store];
-  assign w_pad = (w_beat >= rec_beats[w_store]);
+  // A two-burst record carries no padding.
+  assign w_two = two_bursts[w_store];
+  assign w_col_last = w_two ? (rec_beats[w_store] - 1'b1) :
+      5'((6'(1) << stride_log2[w_store]) - 1'b1);
+  assign w_pad = !w_two && (w_beat >= rec_beats[w_store]);
   assign wr.dat_valid = (wstate == W_DATA) && (w_pad || put_valid[w_store]);
   assign wr.dat_data = w_pad ? '0 : put_data[w_store];
   assign wr.dat_strb = '1;
-  assign wr.dat_last = (w_cols_left == 5'd1) && (w_beat == w_stride - 1'b1);
+  assign wr.dat_last = ((w_cols_left == 5'd1) && (w_beat == w_col_last)) ||
+      (w_two && (w_beat == 5'(SPILL_MAX_BEATS - 1)));
   assign w_beat_fire = wr.dat_valid && wr.dat_ready;
-  assign w_col_end = w_beat_fire && (w_beat == w_stride - 1'b1);
+  assign w_col_end = w_beat_fire && (w_beat == w_col_last);
+  assign w_split = w_beat_fire && w_two && (w_beat == 5'(SPILL_MAX_BEATS - 1));
 
   always_comb begin
     for (int s = 0; s < STORES; s++) begin
@@ -212,12 +228,13 @@ module ids_axi_spill
           if (w_pick != '0) begin
             for (int s = 0; s < STORES; s++) begin
               if (w_pick[s]) begin
-                w_store      <= $clog2(STORES)'(s);
-                w_cols_left  <= wr_k[s];
+                w_store <= $clog2(STORES)'(s);
+                w_cols_left <= wr_k[s];
                 wr.req_valid <= 1'b1;
-                wr.req_addr  <= store_base[s] + (ADDR_W'(wr_col[s]) << (4 + stride_log2[s]));
-                wr.req_len   <= 4'((wr_k[s] << stride_log2[s]) - 1'b1);
-                wr.req_tag   <= TAG_W'(s);
+                wr.req_addr <= store_base[s] + (ADDR_W'(wr_col[s]) << (4 + stride_log2[s]));
+                wr.req_len   <= two_bursts[s] ? 4'(SPILL_MAX_BEATS - 1) :
+                    4'((wr_k[s] << stride_log2[s]) - 1'b1);
+                wr.req_tag <= TAG_W'(s);
               end
             end
             w_rr   <= w_pick | (w_pick - 1'b1);
@@ -232,8 +249,14 @@ module ids_axi_spill
           end
         end
         W_DATA: begin
-          if (w_beat_fire) begin
-            w_beat <= (w_beat == w_stride - 1'b1) ? '0 : w_beat + 1'b1;
+          if (w_split) begin
+            w_beat       <= w_beat + 1'b1;
+            wr.req_valid <= 1'b1;
+            wr.req_addr  <= wr.req_addr + ADDR_W'(SPILL_MAX_BEATS * 16);
+            wr.req_len   <= tail_len[w_store];
+            wstate       <= W_REQ;
+          end else if (w_beat_fire) begin
+            w_beat <= w_col_end ? '0 : w_beat + 1'b1;
             if (w_col_end) begin
               w_cols_left <= w_cols_left - 1'b1;
               if (w_cols_left == 5'd1) wstate <= W_IDLE;
@@ -274,9 +297,11 @@ module ids_axi_spill
       rd.req_valid <= 1'b1;
       for (int s = 0; s < STORES; s++) begin
         if (r_pick[s]) begin
-          rd.req_addr <= store_base[s] + (ADDR_W'(rd_col[s]) << (4 + stride_log2[s]));
-          rd.req_len  <= 4'((rd_k[s] << stride_log2[s]) - 1'b1);
-          rd.req_tag  <= TAG_W'(s);
+          rd.req_addr <= store_base[s] + (ADDR_W'(rd_col[s]) << (4 + stride_log2[s])) +
+              (rd_tail[s] ? ADDR_W'(SPILL_MAX_BEATS * 16) : '0);
+          rd.req_len <= rd_tail[s] ? tail_len[s] : two_bursts[s] ? 4'(SPILL_MAX_BEATS - 1) :
+              4'((rd_k[s] << stride_log2[s]) - 1'b1);
+          rd.req_tag <= TAG_W'(s);
         end
       end
     end else if (rd.req_ready) begin
@@ -298,7 +323,8 @@ module ids_axi_spill
       logic mine;
       mine = rd.rsp_valid && (rd.rsp_tag == TAG_W'(s));
       fill_valid[s] = mine && (r_beat[s] < rec_beats[s]);
-      r_col_end[s] = mine && (r_beat[s] == (5'(1) << stride_log2[s]) - 1'b1);
+      r_col_end[s] = mine && (r_beat[s] == (two_bursts[s] ? (rec_beats[s] - 1'b1) :
+          5'((6'(1) << stride_log2[s]) - 1'b1)));
     end
   end
 
@@ -319,6 +345,8 @@ module ids_axi_spill
       filled  <= '0;
       credit  <= {STORES{CREDIT_W'(WIN)}};
       rd_busy <= '0;
+      rd_tail <= '0;
+      wr_tail <= '0;
       r_beat  <= '0;
     end else begin
       for (int s = 0; s < STORES; s++) begin
@@ -327,6 +355,7 @@ module ids_axi_spill
           wr_lin[s]  <= wr_lin[s] + LIN_W'(wr_k[s]);
           wr_cols[s] <= wr_k[s];
           wr_busy[s] <= 1'b1;
+          wr_tail[s] <= two_bursts[s];
           if (wr_col[s] + COL_W'(wr_k[s]) == width) begin
             wr_col[s] <= '0;
             wr_row[s] <= wr_row[s] + 1'b1;
@@ -335,14 +364,22 @@ module ids_axi_spill
           end
         end
         if (wr.rsp_valid && (wr.rsp_tag == TAG_W'(s))) begin
-          wr_busy[s] <= 1'b0;
-          acked[s]   <= acked[s] + LIN_W'(wr_cols[s]);
+          if (wr_tail[s]) begin
+            wr_tail[s] <= 1'b0;
+          end else begin
+            wr_busy[s] <= 1'b0;
+            acked[s]   <= acked[s] + LIN_W'(wr_cols[s]);
+          end
         end
 
         // Read position
+        // A two-burst record moves the position at its tail burst.
         if (r_issue && r_pick[s]) begin
-          rd_lin[s]  <= rd_lin[s] + LIN_W'(rd_k[s]);
           rd_busy[s] <= 1'b1;
+          rd_tail[s] <= two_bursts[s] && !rd_tail[s];
+        end
+        if (r_issue && r_pick[s] && (rd_tail[s] || !two_bursts[s])) begin
+          rd_lin[s] <= rd_lin[s] + LIN_W'(rd_k[s]);
           if (rd_col[s] + COL_W'(rd_k[s]) == width) begin
             rd_col[s] <= '0;
             rd_row[s] <= rd_row[s] + 1'b1;
@@ -351,7 +388,7 @@ module ids_axi_spill
           end
         end
         credit[s] <= credit[s] + CREDIT_W'(slot_free[s]) -
-            ((r_issue && r_pick[s]) ? CREDIT_W'(rd_k[s]) : '0);
+            ((r_issue && r_pick[s] && (rd_tail[s] || !two_bursts[s])) ? CREDIT_W'(rd_k[s]) : '0);
         if (rd.rsp_valid && (rd.rsp_tag == TAG_W'(s))) begin
           r_beat[s] <= r_col_end[s] ? '0 : r_beat[s] + 1'b1;
           if (r_col_end[s]) filled[s] <= filled[s] + 1'b1;
@@ -371,8 +408,8 @@ module ids_axi_spill
     for (int s = 0; s < STORES; s++) any_put = any_put || (put_recs[s] != '0);
   end
 
-  assign idle = (wstate == W_IDLE) && (wr_busy == '0) && (rd_busy == '0) && !rd.req_valid &&
-      !any_put;
+  assign idle = (wstate == W_IDLE) && (wr_busy == '0) && (rd_busy == '0) && (rd_tail == '0) &&
+      !rd.req_valid && !any_put;
 
   logic unused;
   assign unused = ^{rd.rsp_err, wr.rsp_err};

@@ -8,7 +8,7 @@
 interface ids_spill_if;
   import ids_pkg::*;
 
-  logic [           4:0] rec_beats;  // beats per record, 1..16
+  logic [           4:0] rec_beats;  // beats per record, 1..31
   logic                  pair_rows;  // one record per MBAFF pair column
 
   logic                  put_valid;

@@ -59,15 +59,14 @@ says otherwise.
   DC transforms, one 4x4 block per cycle in the large build.
 - A set-associative reference cache with partition-sized fetch and clamping,
   six-tap and bilinear interpolation, explicit and implicit weighting.
-- Every intra mode with the 8x8 reference filter, reconstruction, and
-  deblocking of frame macroblocks in every deblocking mode.
+- Every intra mode with the 8x8 reference filter and reconstruction.
+- Deblocking of progressive and MBAFF frames in every deblocking mode,
+  including edges between frame and field macroblock pairs.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not built yet: MBAFF in deblocking, and timing closure beyond the CABAC
-arithmetic engine. Intra prediction handles MBAFF pairs against the reference
-model in its unit test but has not yet run in an MBAFF picture at the top
-level. The full list is in `doc/verification.rst`, section 8.
+Not built yet: timing closure beyond the CABAC arithmetic engine. The full
+list is in `doc/verification.rst`, section 8.
 
 ## Measured results
 
@@ -75,7 +74,11 @@ The figures below were measured by the make targets named. The cycle figures
 use the harness's fixed 200-cycle memory latency on the throughput set (x264,
 IBBP, CABAC, 640x368 with 920 macroblocks a picture, and 3840x64 or 1920x128
 with 960). The large build's 640x368 figures and the CABAC figures come from
-the revision before the row spill engine and were not rerun on this one.
+the revision before the row spill engine and were not rerun on this one. The
+small build's 640x368 figures, and its 1920x128 figures except QP 26, come from
+the revision whose deblocking spill record had 9 beats; with the 17-beat record
+of MBAFF deblocking, which travels as two bursts, the 1920x128 QP 26 stream
+rose from 373.2 to 468.3 cycles per macroblock.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -86,20 +89,20 @@ the revision before the row spill engine and were not rerun on this one.
 | Reference bytes per inter macroblock, small build, QP 22 / 26 / 30, 640x368 | at most 1,000 | 818.1 / 774.0 / 596.9 | `make test-top-later` (`perf-small-qp*`) |
 | Cycles per macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 150 | 126.4 / 127.5 / 100.0 | `make test-top-later` (`perf-large-3840-qp*`) |
 | Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 662.7 / 587.5 / 550.4 | `make test-top-later` (`perf-large-3840-qp*`) |
-| Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 377.4 / 373.2 / 332.8 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 377.4 / 468.3 / 332.8 (QP 22 and 30 from the revision with the 9-beat deblocking record) | `make test-top-later` (`perf-small-1920-qp*`) |
 | Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 632.2 / 660.8 / 639.6 | `make test-top-later` (`perf-small-1920-qp*`) |
-| Spill bytes per macroblock, small build, 1920x128 and 640x368 | none set | 896.0 and 979.5 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Spill bytes per macroblock, small build, 1920x128 (QP 26) and 640x368 (`perf-cavlc-small`) | none set | 924.0 and 1,010.1 | `make test-top-later` (`perf-small-1920-qp26`), `make test-top-full` (`perf-cavlc-small`) |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
 
 The tests below pass on this revision.
 
 | Set | Result | Make target |
 |---|---|---|
-| Unit tests of the units the row spill engine touches (`test-mbp`, `test-mbp-trace-small-wide`, `test-ipr`, `test-dbf`, `test-unit-axi`, `test-ref-large`, `test-ref-small`) | every target passes; the other unit tests, the model check and the project-written streams were not rerun on this revision | `make test` |
-| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four, row spill of the small build at 1920 and 2048 wide under stalls of each AXI channel, random backpressure and both resets | 36 of 36 | `make test-top` |
-| Top-level full set, project-written streams included | 45 of 49 on the previous revision, not rerun in full; `size-2048-small` and `perf-cavlc-small`, two of the four that failed, pass on this revision | `make test-top-full` |
-| Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096, throughput at full width | every case except MBAFF; on this revision only the throughput streams of both builds were rerun | `make test-top-later` |
-| Reference model against ffmpeg, MBAFF included | 44 of 44 streams | `make model-check` |
+| Unit tests of the units the row spill engine touches (`test-dbf`, `test-ipr`, `test-mbp`, `test-unit-axi`), both builds | every target passes; the other unit tests, the model check and the project-written streams were not rerun on this revision | `make test` |
+| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four, row spill of the small build at 1920 and 2048 wide under stalls of each AXI channel, random backpressure and both resets | 35 of 36 (`slices` is a known issue) | `make test-top` |
+| Top-level full set: project-written streams, damaged streams, corner cases, MBAFF | 52 of 84 at the last full run before the row spill engine, not rerun in full; on this revision `size-2048-small`, `perf-cavlc-small`, `mbaff-256-small`, `sg-mbaff-mixed-small` and the new `mbaff-spill-small` and `mbaff-spill-b-small` were run one by one and pass | `make test-top-full` |
+| Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096, throughput at full width | not rerun in full on this revision; `mbaff-small` and `perf-small-1920-qp26` were run one by one and pass | `make test-top-later` |
+| Reference model against ffmpeg, MBAFF included | 56 of 56 streams (not rerun on this revision) | `make model-check` |
 
 ## Repository
 

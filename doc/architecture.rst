@@ -296,6 +296,35 @@ beside such a frame pair has one half. A block's edge is available only if all
 its samples are, as the standard requires. The value of a sample that is not
 available is given in the interface specification (section 10.2).
 
+4.7 CAVLC residual pipeline
+---------------------------
+
+``ids_cavlc`` reads residual blocks in four registered stages. The parse stage
+is the only one that advances the bit window. In one cycle it reads the
+coeff_token with its trailing ones signs, or one level_prefix with its suffix
+length, or two levels when the first is at most eight bits long, or
+total_zeros with the first run_before, or up to two run_before when the first
+code is at most three bits long. It keeps only what the next length depends
+on (TotalCoeff, suffixLength and zerosLeft). suffixLength follows from
+level_prefix alone, because a level suffix never carries levelCode past the
+next prefix step, so no level value is needed to read the next element. Each
+parse cycle passes the window it read to the stages behind: the level stage
+extracts the suffix bits and forms the levelCode offset, the value stage adds
+them and saturates to 16 bits, and the placement stage collects the levels and
+runs of a block and writes the finished chunk. The next block's coeff_token is therefore read in the cycle
+after the previous block's last run, while its levels are still in the stages
+behind.
+
+The macroblock layer offers each coded block as soon as the previous block's
+coeff_token is read, with nC formed from the counts already returned. A
+failure found in a later element of an earlier block still closes the slice.
+The macroblock's syntax record is taken once its last element is read and
+held back until its chunks are written and its slot is committed, while the
+next macroblock's header is parsed. That macroblock's residual waits for the
+commit, so chunk writes of two macroblocks never mix in one slot. Its
+neighbour context request waits until the held record is offered, because
+``ids_mbp`` answers a request from the records it has taken.
+
 5. Pipeline and budgets
 =======================
 
@@ -317,6 +346,10 @@ the budget.
    * - ``ids_cabac``
      - bins / 2
      - two bins per cycle, at least 1.5 on QP 22 I slices
+   * - ``ids_cavlc``
+     - coefficients + coded blocks + 10
+     - one or two levels, total_zeros and a run_before, or two run_before
+       per cycle, one cycle per coeff_token and per macroblock header element
    * - ``ids_mbp``
      - 40
      - one partition motion vector per cycle, 16 partitions, two lists
@@ -432,9 +465,9 @@ stalls the unit. The slot of a record follows from the fill position and the
 reader's row and column, so the store needs no tags. The units keep the write
 order exact. In a spilling picture ``ids_mbp`` writes an empty entry for each
 pair that no slice covered, and ``ids_dbf_store`` compares full column numbers
-for its same-column bypass. A damaged stream whose slice starts at or before a
-decoded macroblock, which ``ids_cabac`` does not drop, moves the write position
-back, and the spill order of that picture's entropy context is then lost.
+for its same-column bypass. A slice that starts at or before a decoded
+macroblock is dropped by both entropy decoders before it reaches the entropy
+context store, so it does not move the write position back.
 
 The spill engine (``ids_axi_spill``) keeps per store the write, response, read
 and fill positions of the current picture. It writes a full aligned group of
@@ -619,6 +652,59 @@ test-dbf-small`` without stalls are listed below, against budgets of 60 and
      - 57.0 to 60.0
      - 104.3 to 106.8
 
+6.6 On-chip arrays
+------------------
+
+Every RAM is an instance of ``ids_ram_1r1w`` (one read and one write port) or
+``ids_ram_1rw`` (one port), and no unit holds an array over 4,096 bits outside
+them. For the ASAP7 implementation an array over 4,096 bits is built from a grid
+of the platform's fakeregfile macros (one read and one write port, the
+1R1W wrapper) or fakeram macros (one port, no write mask, the 1RW wrapper). The
+wrapper picks the macro shape whose grid costs the least floorplan area, and
+arrays up to 4,096 bits stay in flip-flops. Every instance is a 1R1W wrapper
+and its macro has the same two ports, so no unit arbitrates between a write and
+a read of one array. Both ports can meet on one address, and the read then
+returns the old word.
+
+The arrays of both builds are listed below. Count is the number of instances of
+the same shape, Bits the size of one instance and Macros the macro total of all
+of them. The counts follow from the wrapper's rule. In the large build the
+synthesized ``ids_mbp``, ``ids_itq``, ``ids_ref`` and ``ids_ipr`` hold
+exactly these macros (``make synth``).
+
+=====  =======  =============================================  =====  =====  =====  =======  ==================  ======
+Build  Unit     Instance                                       Count  Depth  Width  Bits     Macro               Macros
+=====  =======  =============================================  =====  =====  =====  =======  ==================  ======
+large  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    flip-flops          --
+large  ids_mbp  ``u_nbctx.u_line``                             1      256    370    94,720   fakeregfile_128x64  12
+large  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      256    646    165,376  fakeregfile_128x64  22
+large  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
+large  ids_mbp  ``u_colr.u_ram``                               1      64     128    8,192    fakeregfile_64x64   2
+large  ids_itq  ``u_buf.u_ram``                                1      108    256    27,648   fakeregfile_128x64  4
+large  ids_ref  ``u_tag.g_tag_ram[b].u_tag_ram``               8      16     96     1,536    flip-flops          --
+large  ids_ref  ``u_data.u_queue.u_ram``                       1      128    61     7,808    fakeregfile_128x64  1
+large  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     128    128    16,384   fakeregfile_128x64  32
+large  ids_mci  ``u_wgt.g_list[l].u_table``                    2      32     116    3,712    flip-flops          --
+large  ids_ipr  ``u_line``                                     1      256    512    131,072  fakeregfile_128x64  16
+large  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
+large  ids_dbf  ``u_store.u_line``                             1      256    2160   552,960  fakeregfile_128x64  68
+large  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6
+small  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    flip-flops          --
+small  ids_mbp  ``u_nbctx.u_line``                             1      16     370    5,920    fakeregfile_32x46   9
+small  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      16     646    10,336   fakeregfile_32x46   15
+small  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
+small  ids_mbp  ``u_colr.u_ram``                               1      16     128    2,048    flip-flops          --
+small  ids_itq  ``u_buf.u_ram``                                1      108    256    27,648   fakeregfile_128x64  4
+small  ids_ref  ``u_tag.g_tag_ram[b].u_tag_ram``               8      4      96     384      flip-flops          --
+small  ids_ref  ``u_data.u_queue.u_ram``                       1      32     53     1,696    flip-flops          --
+small  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     32     128    4,096    flip-flops          --
+small  ids_mci  ``u_wgt.g_list[l].u_table``                    2      32     116    3,712    flip-flops          --
+small  ids_ipr  ``u_line``                                     1      16     512    8,192    fakeregfile_32x46   12
+small  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
+small  ids_dbf  ``u_store.u_line``                             1      16     2160   34,560   fakeregfile_32x46   47
+small  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6
+=====  =======  =============================================  =====  =====  =====  =======  ==================  ======
+
 7. Errors and concealment
 =========================
 
@@ -632,7 +718,9 @@ end of the picture. Macroblocks that no slice covered are concealed the same way
 A slice whose first macroblock is not beyond the last decoded one is dropped and
 flagged. The entropy decoder does not parse such a slice, because residual
 slots committed for macroblocks that ``ids_mbp`` discards would never be read
-and would fill the residual buffer. ``ids_cavlc`` implements this rule.
+and would fill the residual buffer. Both entropy decoders implement this rule.
+They send the slice-start record alone, and ``ids_mbp`` drops the slice and
+flags SLICE_DROP.
 
 A concealed macroblock is decoded as an inter macroblock with zero motion, no
 residual and the slice QP, from the nearest reference (smallest POC distance,

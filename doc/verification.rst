@@ -353,7 +353,10 @@ its figures cannot be measured. The throughput set is ``perf-large-qp22`` to
 ``perf-small-qp30`` at 640x368 and the ``perf-*-3840-*`` and ``perf-*-1920-*``
 streams at full width. The CABAC figure of 1.5 bins per cycle cannot be seen at
 the ports and is left to the CABAC unit test. ``perf-qp22-i`` reports the
-cycles per macroblock of QP 22 I pictures beside it.
+cycles per macroblock of QP 22 I pictures beside it. ``perf-cavlc-qp22``
+checks the large build's targets on the QP 22 picture set coded with CAVLC,
+and ``test-cavlc`` reports the CAVLC unit's cycles per coefficient on x264
+streams.
 
 The figures of the full-width throughput streams, measured by ``make
 test-top-later`` on this revision, are listed below. Cycles are per
@@ -682,15 +685,17 @@ also runs every check of section 3.
        picture status, both builds
      - full
      - R6, corner cases
-   * - ``sg-trunc-residual`` to ``sg-no-reference`` (17 tests)
+   * - ``sg-trunc-residual`` to ``sg-no-reference`` (19 tests)
      - the project-made damaged streams (truncation in residual and mvd data,
        macroblock overrun, CABAC termination, corrupt slices, saturation at
-       QP 51, missing references, slice order, concealment with
+       QP 51, missing references, slice order under CAVLC and CABAC and a
+       slice starting at the last decoded macroblock, concealment with
        disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
        reference model's decode: the frames must match, the block must not
        hang and must write only inside its buffers. All but
-       ``sg-slice-order`` and ``sg-no-reference`` also compare each status
-       record and the error counters with the model's status
+       ``sg-slice-order-cabac``, ``sg-slice-order-tail`` and
+       ``sg-no-reference`` also compare each status record and the error
+       counters with the model's status
      - full
      - R6, F4, F5, S1
    * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (12 tests)
@@ -771,6 +776,11 @@ also runs every check of section 3.
        latency
      - later
      - R5, F1, F8, F9, F14
+   * - ``perf-cavlc-qp22``
+     - the QP 22 IBBP picture set of the throughput set coded with CAVLC,
+       against the large build's targets at fixed latency
+     - later
+     - R5, F9, F14
    * - ``perf-large-3840-qp22`` to ``-qp30``, ``perf-small-1920-qp22`` to
        ``-qp30``
      - the throughput set at full width, 3840x64 on the large build and
@@ -905,12 +915,11 @@ Each line gives the reason.
        differed by a cycle. It passes on this revision.
    * - Spill order on damaged streams
      - Found by reasoning, not by a test. In a picture wider than 16
-       columns on the small build, a CABAC slice that starts at or before a
-       decoded macroblock moves the entropy context store's write position
-       back. The records then leave the spill order, the line store checker
-       stops the simulation, and in silicon the entropy context of later rows
-       of that picture is wrong. No damaged stream is run wider than 16
-       columns. The empty entries that ``ids_mbp`` writes for pairs no slice
+       columns on the small build, a slice that starts at or before a
+       decoded macroblock would move the entropy context store's write
+       position back, and the line store checker would stop the simulation.
+       Both entropy decoders now drop such a slice, but no damaged stream is
+       run wider than 16 columns to confirm it. The empty entries that ``ids_mbp`` writes for pairs no slice
        covered are written only in spilling pictures. Enabled in narrow
        pictures as well, on a revision whose motion store read its window
        one cycle later, they made the small ``test-mbp`` run (seeds 3 and 7)
@@ -937,12 +946,6 @@ Each line gives the reason.
        record, which fits that bound; the 600-cycle target is still met. No
        top-level test holds the two bursts of one record apart with an AXI
        error.
-   * - ``slices``
-     - The ``ids_cavlc`` checker's a_mb_order assertion fires at cycle 1905
-       of picture 0 (I, four slices) since ``ids_dbf`` changed its cycles per
-       macroblock for MBAFF. The test passes with harness seeds 2 and 3, so
-       the order fault in ``ids_cavlc`` depends on downstream timing. It is
-       the assertion that ``sg-listmod-spatial`` also hits.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -952,14 +955,22 @@ Each line gives the reason.
        ``perf-small-1920-qp*``), so the case is a worst case that the
        streams do not reach.
    * - CAVLC throughput
-     - 1.65 to 2.5 cycles per coefficient on x264 streams
-       (``test-cavlc``), against an aim of about one.
+     - 1.18 cycles per coefficient at QP 2, 1.30 at QP 18, 1.61 at QP 30 and
+       1.90 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
+       of about one. Each coeff_token, each total_zeros and each header
+       element still takes a cycle of its own, which dominates where blocks
+       carry few coefficients.
    * - Timing closure
-     - Only the CABAC arithmetic engine has been synthesized, placed and
-       routed on ASAP7 (``make synth-unit``). No other unit has been timed.
-       Designers expect long paths in the CAVLC level decode, the ITQ shift
-       and saturate stage, the ``ids_ref`` tag compare and allocation, the
-       ``ids_axi`` read arbitration and the ``ids_mbp`` token FIFO fan-out.
+     - ``make synth`` times the large build's whole design at 3.0 ns (slow
+       corner, before placement) with a worst slack of -192.3 ps. Its 148
+       failing endpoints all lie on the loop from ``ids_cavlc``
+       (``u_mb.u_blkseq.phase[0]``) through ``ids_ent_mux`` to the
+       ``ids_bsr`` bit window, and the ``ids_cavlc`` unit run misses its port
+       budgets by up to 642.2 ps. These figures predate the CAVLC residual
+       pipeline and the restructured ``ids_dbf``. ``ids_axi`` does not
+       synthesize, so its paths are not timed. The small build has been
+       synthesized unit by unit in part only. Placement and routing have been
+       run for the CABAC arithmetic engine alone (``make synth-unit``).
    * - Mutants
      - The table and runner exist (``make -f Makefile -f
        dv/mutants/mutants.mk mutants``), but the mutation run is not part of
@@ -979,51 +990,37 @@ Each line gives the reason.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - ``sg-cabac-zero-words``
-     - The block hangs in the first B picture of this CABAC stream with two
-       slices and cabac_zero_words, after three pictures that match. The
-       ``ids_bsr`` unit test and the model check pass on the same case, so
-       the cause lies behind the bit window. Outside CI (full set).
-   * - ``sg-listmod-spatial``
-     - The ``ids_cavlc`` checker assertion at line 112 of
-       ``ids_cavlc_chk.sv`` fires in picture 2, a B picture whose slices
-       modify their lists differently. Not yet analysed. Outside CI (full
-       set).
-   * - Uncovered macroblocks and SLICE_COUNT
-     - The block conceals macroblocks that no slice covered, as the model
-       does, but reports no error class for them, so a picture that lost a
-       slice has RESULT without ERROR, and it counts dropped slices in
-       SLICE_COUNT. The Interface Specification, section 10, asks for
-       MB_COUNT and counts decoded slices only. ``dmg-cavlc-10`` and
-       ``dmg-cavlc-29`` fail for these reasons alone. Their frames match.
-       ``sg-slice-order`` and ``sg-no-reference`` run without the model
-       status for the same reason. In ``sg-no-reference`` the block also
-       leaves out of SLICE_COUNT the P slice that it closes at its first
-       macroblock for want of a reference, which the specification counts
-       as a closed slice.
-   * - ``dmg-cavlc-15``, ``dmg-cavlc-32``
-     - The ``ids_cavlc`` checker assertion a_mb_order (line 112 of
-       ``ids_cavlc_chk.sv``) fires in picture 2, a B picture whose last slice
-       is moved past the picture end or repeated, as in
-       ``sg-listmod-spatial``. Not yet analysed.
-   * - ``dmg-cabac-*``, ``sg-cabac-slice-drop``
-     - The block hangs, with nothing outstanding on the AXI port, in a CABAC
-       picture after a lost last slice of a B picture, a repeated slice, a
-       flipped bit and a wrong first_mb_in_slice. Three of the four seeded
-       tests and ``sg-cabac-slice-drop`` drop a slice, which the entropy
-       decoder must not parse (Idstein-AVCD Decoder Architecture, section
-       7). A dropped CABAC slice is also flagged as SYNTAX or CABAC_TERM
-       besides SLICE_DROP. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` hang
-       in picture 6, an undamaged B picture, after damaged B pictures 2 and
-       3, which points to state left over from a closed CABAC slice, and
-       ``dmg-cabac-flip`` reports one concealed macroblock more than the
-       model in picture 2. Not yet analysed.
-   * - ``sg-direct-poc1``
-     - In every picture of this POC type 1 stream the block issues a
-       one-beat read on byte stream ID 0x04 outside the picture's stream.
-       The address repeats with the ring entry, which fits the POC cycle
-       table at PARAM_ADDR + 0x200 read on a stream ID instead of IDs 0x00
-       to 0x03 (Interface Specification, section 8.2). The frames match.
+   * - Co-located prefetch at the start of a picture
+     - While need is low, ``ids_mbp_colr`` treats a staged record at or below
+       the last needed address as used, and that address restarts at zero
+       with every picture. The record of macroblock 0 can therefore be
+       dropped from staging before its first need, and the restart that
+       follows can leave both staging registers holding later records, so
+       the engine waits forever. ``dmg-cabac-trunc`` and ``dmg-cabac-flip``
+       hang this way in picture 3, a CABAC B picture, and
+       ``sg-cabac-zero-words`` hangs in picture 5, a B picture, most likely
+       for the same reason (not traced on this revision). Holding staged records
+       until the first need of the picture cured these hangs and
+       ``sg-cabac-zero-words`` on the staging logic before its MBAFF pair
+       rework, but on the reworked logic it stalls the ``test-mbp`` seed 1
+       run in picture 22, so it is not applied.
+   * - ``dmg-cabac-flip``, ``dmg-cabac-16``
+     - The ``ids_itq`` checker assertion a_close_alone fires, a residual slot
+       committed or discarded in a cycle with a chunk write, when a CABAC
+       slice closes on an error: in picture 8 of ``dmg-cabac-flip``, an I
+       picture with a flipped bit (reached only with the co-located fix
+       above), and in picture 7 of ``dmg-cabac-16``, a B picture with a
+       truncated slice. The suspect is the error close of ``ids_cabac``. Not
+       yet analysed. ``dmg-cabac-flip`` also reports one concealed
+       macroblock more than the model in picture 2.
+   * - P or B slice without any reference
+     - ``ids_bsr`` closes such a slice without passing it on, so ``ids_mbp``
+       never sees its first macroblock. It conceals the slice's macroblocks
+       as a gap that no slice covered and flags MB_COUNT, where the Interface
+       Specification, section 10.2, and the model report REF_MISSING only.
+       ``sg-no-reference`` runs without the model status for this reason.
+       With ``--model-status`` it fails in picture 0 on ERR_FLAGS (0x084
+       against 0x080). Its frames, SLICE_COUNT and CONCEALED match.
    * - Constrained intra in MBAFF
      - Under constrained intra prediction x264 uses left-dependent intra
        modes beside an MBAFF pair of one intra and one inter macroblock,
@@ -1034,3 +1031,229 @@ Each line gives the reason.
        error flag, and the model does the same. ``test-ipr`` runs one such
        stream (``mbaff_constrained_left``) against the model. Neither the
        block nor the model detects the violation.
+   * - Coverage figures
+     - ``make coverage`` has not finished a run. The figures of section 10
+       come from a part of its top-level runs only, and several units are
+       below 90 percent there. The target is not in CI.
+   * - ``test-unit-axi`` in the coverage build
+     - Built with ``--coverage-line``, the ``ids_axi`` unit test stops in
+       cycle 9 on an AR address that is not aligned to its burst size. The
+       same test passes in the normal build. Not yet analysed.
+   * - Unit runs without a final block
+     - The ``ids_bsr``, ``ids_cabac``, ``ids_mbp``, ``ids_mci`` and
+       ``ids_ref`` testbenches never call the model's final block, so their
+       unit runs write no coverage counts.
+   * - Bounded proofs
+     - The read limit of ``ids_axi_rd`` and the ``ids_ref_miss`` fill
+       properties are proved to depth 12 only (section 9).
+   * - Proofs not written
+     - The reference cache locking rule and the slice bank release
+       protocol have no formal proof.
+
+9. Formal proofs
+================
+
+``make formal`` runs SymbiYosys on the places where the block has ordering
+and ownership rules. Each proof drives one module at its ports from a proof
+harness in ``dv/formal``, so a change inside the module leaves the harness
+valid. The harness assumes only what the module's neighbours guarantee.
+Each task has a time-out of 900 seconds, and a failed, undecided or
+timed-out task fails the target. Yosys reads immediate
+assertions only, so each property is also written as a concurrent assertion
+in the module's bound checker, which Verilator runs in the unit test and in
+every top-level test.
+
+The property sets, their sizes and their proof methods are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 20 18
+
+   * - Proof (task)
+     - Properties
+     - Size
+     - Method
+   * - ``fifo.sby`` (``depth3``, ``depth4``)
+     - A tracked token of arbitrary fixed value, pushed at an arbitrary time,
+       leaves at exactly the pop its position predicts, so nothing is lost,
+       duplicated or reordered. Count, full and empty match a shadow
+       occupancy exactly. Resets at any time.
+     - WIDTH 4, DEPTH 3 and 4
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``ownership``)
+     - At most one grant a cycle and only to a valid request. No AR is
+       issued with an ID whose last R beat has not arrived. Every AR belongs
+       to the oldest granted request and carries an ID of its client's range.
+     - small build
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``routing``)
+     - For an arbitrary watched ID, each R beat reaches exactly the client
+       that was granted the request issued with that ID, with its tag and
+       last flag. No response leaves without an R beat.
+     - small build
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``progress``)
+     - A granted request is issued within 7 cycles, when the subordinate
+       accepts an AR within 2 cycles and no quiesce is requested.
+     - small build
+     - unbounded, PDR
+   * - ``axi_rd.sby`` (``limit``)
+     - Reads issued and not yet complete, plus granted requests not yet
+       issued, never exceed the build limit of eight.
+     - small build
+     - bounded, depth 12
+   * - ``ref_miss.sby``
+     - An entry is never requested again before its last beat. A watched
+       allocation's request has the allocation's length, each of its beats
+       is written to the word and location of its own line, and each of its
+       lines is made present exactly once.
+     - small build, 2 location bits
+     - bounded, depth 12
+
+In the read path proofs the responses come only for IDs that are open at the
+subordinate, with any order, interleaving and last flag. The column and
+reference clients use tags 0 to 3, so 16 IDs can be in use against a limit of
+eight. The harness resets the module in the first cycle only, and the core
+reset is tied to the port reset. In the miss table proof the tag stage
+allocates only while an entry is free, and memory returns each request's
+beats in any order between requests.
+
+``make formal JOBS=2`` passed every task, in 3 minutes 7 seconds of wall
+time on a shared machine. PDR did not converge on the read limit or the miss
+table within 500 seconds, so those two are bounded model checks of depth 12,
+run with abc bmc3. Within 12 cycles of reset the harness can grant the ninth
+request, so the first overflow is within reach, but a longer history is not.
+The FIFO, ownership, routing and progress proofs were run against planted
+faults on copies of the RTL (a FIFO read pointer that wraps early, an ID not
+marked busy at its grant, an R beat decoded to the wrong client, an AR that
+drops while waiting), and each fault was caught. The read limit and miss
+table checks were not run against planted faults.
+
+The locking rule of the reference cache (a locked line is not replaced) and
+the slice bank release protocol have no proof. The locking rule is checked by
+the ``ids_ref`` checker in simulation only.
+
+10. Code coverage
+=================
+
+``make coverage`` builds the tests of ``make test`` with Verilator line and
+user coverage (``--coverage-line --coverage-user``) into their own folder,
+runs them, merges the counts with ``verilator_coverage`` and reports line and
+branch points per unit against 90 percent. A branch point is an arm of an
+``if`` or ``case``. Points outside ``rtl`` (checkers, testbenches, the
+coverage writer) are not counted. ``dv/coverage/exclusions`` lists excluded
+RTL lines, one line each with its reason, and is empty at present. The target
+fails when a test fails, when a unit or the total is below 90 percent, when an
+exclusion matches nothing or when a cover point of
+``dv/tests/cover_points.txt`` is not hit. It is not part of CI.
+
+A bound module writes the counts from the model's final block. The harness
+and the ``ids_axi``, ``ids_cavlc``, ``ids_cmd``, ``ids_dbf``, ``ids_ipr`` and
+``ids_itq`` testbenches call the final block. The ``ids_bsr``, ``ids_cabac``,
+``ids_mbp``, ``ids_mci`` and ``ids_ref`` testbenches do not, so their unit
+runs add nothing to the figures and those units are measured by the
+top-level runs alone.
+
+One run of ``make coverage JOBS=2 TEST_PARALLEL=1`` was started and stopped
+after 69 minutes of wall time, before it finished. By then it had run the
+top-level sets (``test-top-all``, 85 passed and 9 expected failures in the
+coverage build) and the unit targets ``test-bsr``, ``test-cabac-engine``,
+``test-cabac-init``, ``test-dbf``, ``test-ipr``, ``test-mbp``,
+``test-mbp-trace-small-wide`` (expected failure), ``test-mci-large`` and
+``test-unit-cmd``. ``test-unit-axi`` failed in the coverage build (section 8).
+``test-mci-small``, ``test-ref-large``, ``test-ref-small``, ``test-cavlc``,
+``test-itq``, ``test-cabac``, ``test-cabac-small`` and ``model-check`` had not
+run. The top-level runs took 31 minutes and the harness builds 11 minutes.
+The top-level runner reported 46 of 47 cover points hit. The missed point,
+``damaged_picture_concealed``, was added to the list while the run was in
+progress, after its harness was built, so this run does not decide it.
+
+The figures merged from the 118 coverage files written by then are listed
+below. They are partial figures, not a result of the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 20 15
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+   * - ``axi``
+     - 82 of 82
+     - 100.0 %
+     - 140 of 140
+     - 100.0 %
+   * - ``bsr``
+     - 275 of 310
+     - 88.7 %
+     - 438 of 506
+     - 86.6 %
+   * - ``cabac``
+     - 683 of 721
+     - 94.7 %
+     - 911 of 1032
+     - 88.3 %
+   * - ``cavlc``
+     - 203 of 232
+     - 87.5 %
+     - 352 of 390
+     - 90.3 %
+   * - ``cmd``
+     - 207 of 210
+     - 98.6 %
+     - 209 of 212
+     - 98.6 %
+   * - ``common``
+     - 96 of 96
+     - 100.0 %
+     - 424 of 424
+     - 100.0 %
+   * - ``dbf``
+     - 194 of 283
+     - 68.6 %
+     - 369 of 380
+     - 97.1 %
+   * - ``ipr``
+     - 193 of 195
+     - 99.0 %
+     - 275 of 280
+     - 98.2 %
+   * - ``itq``
+     - 257 of 259
+     - 99.2 %
+     - 358 of 362
+     - 98.9 %
+   * - ``mbp``
+     - 380 of 402
+     - 94.5 %
+     - 699 of 726
+     - 96.3 %
+   * - ``mci``
+     - 162 of 169
+     - 95.9 %
+     - 262 of 288
+     - 91.0 %
+   * - ``ref``
+     - 178 of 178
+     - 100.0 %
+     - 276 of 280
+     - 98.6 %
+   * - ``top`` (``rtl/top``, ``ids_pkg``)
+     - 0 of 0
+     - n/a
+     - 40 of 40
+     - 100.0 %
+   * - Total
+     - 2910 of 3137
+     - 92.8 %
+     - 4753 of 5060
+     - 93.9 %
+
+The ``ids_cavlc`` and ``ids_itq`` figures come from the top-level runs only,
+because their unit tests had not run. Of the 89 line points missed in
+``ids_dbf``, 87 are case items of the threshold tables in
+``ids_dbf_thresh.sv`` (the QP indices that no test stream reaches). No RTL
+line has been excluded. The RTL has no covergroups or cover properties, so
+the user column is empty.

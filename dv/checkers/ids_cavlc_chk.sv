@@ -36,7 +36,10 @@ module ids_cavlc_chk
     input logic   [CHUNK_W-1:0] wr_chunk,
     input chunk_t               wr_data,
     input logic                 commit,
-    input logic                 discard
+    input logic                 discard,
+
+    // Macroblock record taken by the slice loop
+    input logic mb_retire
 );
 
   // ==========================================================================
@@ -71,10 +74,26 @@ module ids_cavlc_chk
                    bits_advance |-> bits_valid && bits_advance_len != '0 && bits_advance_len <= 6'd32);
 
   // ==========================================================================
+  // ids_mbp answers a neighbour request from the records it has seen, so no
+  // request is presented while a taken record is still held back
+  // ==========================================================================
+  logic held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_q <= 1'b0;
+    else if (mb_retire) held_q <= 1'b1;
+    else if (syn_valid) held_q <= 1'b0;
+  end
+
+  a_nb_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) nb_req_valid |-> !held_q || syn_valid);
+
+  // ==========================================================================
   // Slice framing and macroblock order
   // ==========================================================================
   logic               in_slice_q;
   logic [MB_ADDR_W:0] next_addr_q;
+  logic [MB_ADDR_W:0] start_addr_q;
   logic               slot_q;  // a commit not yet claimed by a record
   logic               pair_field_q;
   logic               mbaff_q;
@@ -89,9 +108,9 @@ module ids_cavlc_chk
     end else begin
       if (bits_start) begin
         a_start_idle : assert (!in_slice_q);
-        in_slice_q  <= 1'b1;
-        next_addr_q <= (MB_ADDR_W + 1)'(bits_hdr.first_mb);
-        mbaff_q     <= bits_hdr.mbaff_frame;
+        in_slice_q   <= 1'b1;
+        start_addr_q <= (MB_ADDR_W + 1)'(bits_hdr.first_mb);
+        mbaff_q      <= bits_hdr.mbaff_frame;
       end
       if (bits_done) begin
         a_done_in_slice : assert (in_slice_q);
@@ -106,6 +125,10 @@ module ids_cavlc_chk
         a_one_slot : assert (!slot_q);
         slot_q <= 1'b1;
       end
+
+      // The last record of a slice may still wait at the output when the
+      // next slice starts, so the order restarts at the SLICE_START record.
+      if (syn_fire && syn_kind == SYN_SLICE_START) next_addr_q <= start_addr_q;
 
       if (syn_fire && syn_kind == SYN_MB) begin
         // Every macroblock retires once, in decode order
@@ -152,5 +175,6 @@ bind ids_cavlc ids_cavlc_chk u_ids_cavlc_chk (
     .wr_chunk        (coef.wr_chunk),
     .wr_data         (coef.wr_data),
     .commit          (coef.commit),
-    .discard         (coef.discard)
+    .discard         (coef.discard),
+    .mb_retire       (u_slice.mb_retire)
 );

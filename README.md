@@ -65,8 +65,8 @@ says otherwise.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not built yet: timing closure beyond the CABAC arithmetic engine. The full
-list is in `doc/verification.rst`, section 8.
+Not built yet: timing closure of the CAVLC decoder's loop to the bit window.
+The full list is in `doc/verification.rst`, section 8.
 
 ## Measured results
 
@@ -84,7 +84,9 @@ rose from 373.2 to 468.3 cycles per macroblock.
 |---|---|---|---|
 | Cycles per macroblock, large build, QP 22 / 26 / 30 | at most 150 | 134.8 / 123.3 / 102.7 | `make test-top-later` (`perf-large-qp*`) |
 | Reference bytes per inter macroblock, large build, QP 22 / 26 / 30 | at most 1,000 | 729.5 / 727.1 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
-| CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.83 | `make test-cabac` |
+| CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` |
+| Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.9 (98.8 / 100.8 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
+| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 | about one (design aim) | 1.18 / 1.30 / 1.61 | `make test-cavlc` |
 | Cycles per macroblock, small build, QP 22 / 26 / 30, 640x368 | at most 600 | 429.9 / 421.9 / 335.6 | `make test-top-later` (`perf-small-qp*`) |
 | Reference bytes per inter macroblock, small build, QP 22 / 26 / 30, 640x368 | at most 1,000 | 818.1 / 774.0 / 596.9 | `make test-top-later` (`perf-small-qp*`) |
 | Cycles per macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 150 | 126.4 / 127.5 / 100.0 | `make test-top-later` (`perf-large-3840-qp*`) |
@@ -92,6 +94,7 @@ rose from 373.2 to 468.3 cycles per macroblock.
 | Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 377.4 / 468.3 / 332.8 (QP 22 and 30 from the revision with the 9-beat deblocking record) | `make test-top-later` (`perf-small-1920-qp*`) |
 | Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 632.2 / 660.8 / 639.6 | `make test-top-later` (`perf-small-1920-qp*`) |
 | Spill bytes per macroblock, small build, 1920x128 (QP 26) and 640x368 (`perf-cavlc-small`) | none set | 924.0 and 1,010.1 | `make test-top-later` (`perf-small-1920-qp26`), `make test-top-full` (`perf-cavlc-small`) |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (revision before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
 
 The tests below pass on this revision.
@@ -99,7 +102,7 @@ The tests below pass on this revision.
 | Set | Result | Make target |
 |---|---|---|
 | Unit tests of the units the row spill engine touches (`test-dbf`, `test-ipr`, `test-mbp`, `test-unit-axi`), both builds | every target passes; the other unit tests, the model check and the project-written streams were not rerun on this revision | `make test` |
-| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four, row spill of the small build at 1920 and 2048 wide under stalls of each AXI channel, random backpressure and both resets | 35 of 36 (`slices` is a known issue) | `make test-top` |
+| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four, row spill of the small build at 1920 and 2048 wide under stalls of each AXI channel, random backpressure and both resets | 37 of 37 | `make test-top` |
 | Top-level full set: project-written streams, damaged streams, corner cases, MBAFF | 52 of 84 at the last full run before the row spill engine, not rerun in full; on this revision `size-2048-small`, `perf-cavlc-small`, `mbaff-256-small`, `sg-mbaff-mixed-small` and the new `mbaff-spill-small` and `mbaff-spill-b-small` were run one by one and pass | `make test-top-full` |
 | Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096, throughput at full width | not rerun in full on this revision; `mbaff-small` and `perf-small-1920-qp26` were run one by one and pass | `make test-top-later` |
 | Reference model against ffmpeg, MBAFF included | 56 of 56 streams (not rerun on this revision) | `make model-check` |
@@ -116,7 +119,7 @@ The tests below pass on this revision.
 | `dv/tests/` | unit tests, top-level test list, project-written cases, known issues |
 | `dv/streamgen/` | generator of project-written streams |
 | `doc/` | datasheet: interface, architecture, verification, design review |
-| `syn/` | elaboration checks and the ASAP7 block flow settings |
+| `syn/` | elaboration checks, ASAP7 flow settings and constraints, synthesis and timing scripts, RAM macro models |
 
 ## Running the checks
 

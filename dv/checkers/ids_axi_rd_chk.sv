@@ -117,10 +117,11 @@ module ids_axi_rd_chk
     end
   end
 
-  function automatic logic id_of_client(input logic [2:0] client, input logic [AXI_ID_W-1:0] id);
+  function automatic logic id_of_client(input logic [2:0] client, input logic [4:0] tag,
+                                        input logic [AXI_ID_W-1:0] id);
     case (client)
       3'd0:    return id[5:2] == 4'h0;
-      3'd1:    return id[5:2] == 4'h1;
+      3'd1:    return (tag == 5'd4) ? id == '0 : id[5:2] == 4'h1;
       3'd2:    return id[5:3] == 3'b010;
       3'd4:    return id[5:3] == 3'b011;
       default: return id[5] == 1'b1;
@@ -149,7 +150,7 @@ module ids_axi_rd_chk
 
   a_id_range :
   assert property (@(posedge clk) disable iff (!live) ar_fire |-> id_of_client(
-      queue_client[0], arid
+      queue_client[0], queue_tag[0], arid
   ));
 
   // ==========================================================================

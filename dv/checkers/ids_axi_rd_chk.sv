@@ -11,12 +11,12 @@ module ids_axi_rd_chk
     input logic                     rst_n,
     input logic                     core_rst_n,
     input logic                     quiesce,
-    input logic [         3:0]      req_valid,
-    input logic [         3:0]      grant,
-    input logic [         3:0][4:0] req_tag,
-    input logic [         3:0]      rsp_valid,
-    input logic [         3:0]      rsp_last,
-    input logic [         3:0][4:0] rsp_tag,
+    input logic [         4:0]      req_valid,
+    input logic [         4:0]      grant,
+    input logic [         4:0][4:0] req_tag,
+    input logic [         4:0]      rsp_valid,
+    input logic [         4:0]      rsp_last,
+    input logic [         4:0][4:0] rsp_tag,
     input logic [AXI_ID_W-1:0]      arid,
     input logic                     arvalid,
     input logic                     arready,
@@ -26,7 +26,7 @@ module ids_axi_rd_chk
     input logic                     rready
 );
 
-  localparam int unsigned CLIENTS = 4;
+  localparam int unsigned CLIENTS = 5;
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned MAX_OUT = max_reads(SMALL);
   localparam int unsigned QUEUE = 4;
@@ -45,24 +45,24 @@ module ids_axi_rd_chk
   // Reads open at the subordinate, owner per ID
   // ==========================================================================
   logic [  IDS-1:0]      open;
-  logic [  IDS-1:0][1:0] owner_client;
+  logic [  IDS-1:0][2:0] owner_client;
   logic [  IDS-1:0][4:0] owner_tag;
   logic [      6:0]      reads;
 
   // ==========================================================================
   // Granted requests not yet issued, oldest first
   // ==========================================================================
-  logic [QUEUE-1:0][1:0] queue_client;
+  logic [QUEUE-1:0][2:0] queue_client;
   logic [QUEUE-1:0][4:0] queue_tag;
   logic [      2:0]      queued;
-  logic [      1:0]      grant_client;
+  logic [      2:0]      grant_client;
   logic                  granted;
   logic [      2:0]      free_slot;
 
   always_comb begin
     grant_client = '0;
     for (int c = 0; c < CLIENTS; c++) begin
-      if (grant[c]) grant_client = 2'(c);
+      if (grant[c]) grant_client = 3'(c);
     end
   end
 
@@ -100,7 +100,7 @@ module ids_axi_rd_chk
 
   // Expected response one cycle after each R beat
   logic       expect_valid;
-  logic [1:0] expect_client;
+  logic [2:0] expect_client;
   logic [4:0] expect_tag;
   logic       expect_last;
   logic       expect_owned;
@@ -118,12 +118,13 @@ module ids_axi_rd_chk
   end
 
   // The POC cycle-table read of ids_bsr (tag 4) is a set-up read on ID 0x00
-  function automatic logic id_of_client(input logic [1:0] client, input logic [4:0] tag,
+  function automatic logic id_of_client(input logic [2:0] client, input logic [4:0] tag,
                                         input logic [AXI_ID_W-1:0] id);
     case (client)
-      2'd0:    return id[5:2] == 4'h0;
-      2'd1:    return (tag == 5'd4) ? id == '0 : id[5:2] == 4'h1;
-      2'd2:    return id[5:4] == 2'b01;
+      3'd0:    return id[5:2] == 4'h0;
+      3'd1:    return (tag == 5'd4) ? id == '0 : id[5:2] == 4'h1;
+      3'd2:    return id[5:3] == 3'b010;
+      3'd4:    return id[5:3] == 3'b011;
       default: return id[5] == 1'b1;
     endcase
   endfunction

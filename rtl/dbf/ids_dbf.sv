@@ -21,7 +21,8 @@ module ids_dbf
           ids_pic_if.user    pic,
           ids_dbfinfo_if.dst info,
           ids_recon_if.dst   recon,
-          ids_pix_if.src     pix
+          ids_pix_if.src     pix,
+          ids_spill_if.store spill
 );
 
   // ==========================================================================
@@ -30,8 +31,6 @@ module ids_dbf
   localparam int unsigned LINES = dbf_segments(SMALL);
   localparam int unsigned GROUPS = 4 / LINES;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned LS_COLS = line_store_mbs(SMALL);
-  localparam int unsigned LS_COL_W = $clog2(LS_COLS);
   localparam int unsigned OP_W = 6;
   localparam logic [OP_W-1:0] OP_LUMA_TOP_LAST = OP_W'(27);
   localparam logic [OP_W-1:0] OP_CHROMA_TOP_LAST = OP_W'(47);
@@ -197,8 +196,11 @@ module ids_dbf
   logic                         pair_end;
   logic                         ls_wr_en;
   logic                         ls_rd_en;
-  logic      [    LS_COL_W-1:0] ls_rd_addr;
-  logic      [    LS_COL_W-1:0] ls_wr_addr;
+  logic      [        MB_X_W:0] ls_rd_addr;
+  logic      [        MB_X_W:0] ls_wr_addr;
+  logic      [      MB_Y_W-1:0] ls_rd_row;
+  logic                         ls_rd_ready;
+  logic                         ls_wr_ready;
   logic                         top_load;
   logic      [128*TOP_BLKS-1:0] top_data;
   edge_par_t [             1:0] top_bottom;
@@ -213,7 +215,7 @@ module ids_dbf
   assign left_field = left_par[0].field;
   assign above_field = mbaff && (pair_row != '0) && top_par[0].field;
   assign last_row_y = pic.params.height_mbs - 9'd1;
-  assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot];
+  assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot] && ls_rd_ready;
   assign new_pair = start_mb && !rx_bottom;
   assign pair_end = mb_done && cur.last;
   assign mb_done = (state == S_RUN) && ops_done && emit_done && (ls_written || !ls_here);
@@ -360,10 +362,13 @@ module ids_dbf
   // ==========================================================================
   // A left pair is written once the current one has filtered its left edges.
   // When the left pair ends a row it is written in the cycle of the top read.
+  // The top word is ready before start_mb and stays so until it is read in
+  // the next cycle.
   assign ls_rd_en   = run_first && !cur_bottom;
-  assign ls_rd_addr = cur.mb_x[LS_COL_W-1:0];
-  assign ls_wr_addr = lt_mb_x[LS_COL_W-1:0];
-  assign ls_wr_en   = (state == S_RUN) && ls_here && !ls_written && left_final;
+  assign ls_rd_addr = run_first ? (MB_X_W + 1)'(cur.mb_x) : (MB_X_W + 1)'(rx_info.mb_x);
+  assign ls_rd_row  = run_first ? pair_row : (mbaff ? (rx_info.mb_y >> 1) : rx_info.mb_y);
+  assign ls_wr_addr = (MB_X_W + 1)'(lt_mb_x);
+  assign ls_wr_en   = (state == S_RUN) && ls_here && !ls_written && left_final && ls_wr_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_mb) ls_written <= 1'b0;
@@ -374,17 +379,24 @@ module ids_dbf
       .SMALL(SMALL)
   ) u_store (
       .clk        (clk),
+      .rst_n      (rst_n),
+      .pic_start  (pic.start),
+      .width      (pic.params.width_mbs),
       .mbaff      (mbaff),
       .left_field (left_field),
       .left_blk   (left_blk),
       .left_bottom(lt_bottom),
       .wr_en      (ls_wr_en),
       .wr_addr    (ls_wr_addr),
+      .wr_ready   (ls_wr_ready),
       .rd_en      (ls_rd_en),
+      .rd_row     (ls_rd_row),
       .rd_addr    (ls_rd_addr),
+      .rd_ready   (ls_rd_ready),
       .top_load   (top_load),
       .top_data   (top_data),
-      .top_bottom (top_bottom)
+      .top_bottom (top_bottom),
+      .spill      (spill)
   );
 
   // ==========================================================================

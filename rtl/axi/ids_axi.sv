@@ -149,12 +149,15 @@ module ids_axi
   logic wb_done;
 
   ids_axi_wb u_wb (
-      .clk    (clk),
-      .rst_n  (client_rst_n),
-      .pic    (pic),
-      .pix    (wb),
-      .wr     (wb_wr.client),
-      .wb_done(wb_done)
+      .clk      (clk),
+      .rst_n    (client_rst_n),
+      .pic_start(pic.start),
+      .params   (pic.params),
+      .desc     (pic.desc),
+      .dpb      (pic.dpb),
+      .pix      (wb),
+      .wr       (wb_wr.client),
+      .wb_done  (wb_done)
   );
 
   // ==========================================================================

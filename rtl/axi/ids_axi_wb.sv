@@ -5,12 +5,15 @@
 module ids_axi_wb
   import ids_pkg::*;
 (
-    input  logic            clk,
-    input  logic            rst_n,
-           ids_pic_if.axi   pic,
-           ids_pix_if.dst   pix,
-           ids_wr_if.client wr,
-    output logic            wb_done
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            pic_start,
+    input  pic_params_t                     params,
+    input  desc_t                           desc,
+    input  dpb_slot_t       [NUM_SLOTS-1:0] dpb,
+           ids_pix_if.dst                   pix,
+           ids_wr_if.client                 wr,
+    output logic                            wb_done
 );
 
   // ==========================================================================
@@ -44,14 +47,14 @@ module ids_axi_wb
   logic [ADDR_W-1:0]  chroma_base;
 
   always_ff @(posedge clk) begin
-    width_mbs   <= pic.params.width_mbs;
-    pitch       <= pic.params.pitch;
+    width_mbs   <= params.width_mbs;
+    pitch       <= params.pitch;
     luma_base   <= '0;
     chroma_base <= '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (pic.desc.cur_slot == SLOT_W'(s)) begin
-        luma_base   <= pic.dpb[s].luma_base;
-        chroma_base <= pic.dpb[s].chroma_base;
+      if (desc.cur_slot == SLOT_W'(s)) begin
+        luma_base   <= dpb[s].luma_base;
+        chroma_base <= dpb[s].chroma_base;
       end
     end
   end
@@ -282,7 +285,7 @@ module ids_axi_wb
     end else begin
       outstanding <= outstanding + PENDING_W'(req_fire) - PENDING_W'(wr.rsp_valid);
       wb_done     <= 1'b0;
-      if (pic.start) begin
+      if (pic_start) begin
         last_sent <= 1'b0;
         done_sent <= 1'b0;
       end else begin
@@ -296,6 +299,6 @@ module ids_axi_wb
   end
 
   logic unused;
-  assign unused = ^{job_count, out_room, wr.rsp_err, wr.rsp_tag, pic.quiesce, pic.active, pic.params, pic.desc};
+  assign unused = ^{job_count, out_room, wr.rsp_err, wr.rsp_tag, params, desc};
 
 endmodule

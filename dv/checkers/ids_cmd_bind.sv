@@ -14,6 +14,7 @@ bind ids_cmd ids_cmd_chk u_cmd_chk (
     .irq_enable     (u_regs.irq_enable),
     .queue_head     (queue_head),
     .queue_tail     (queue_tail),
+    .soft_reset_req (soft_reset_req),
     .soft_reset_done(soft_reset_done),
     .core_rst_n     (core_rst_n),
     .start          (pic.start),

@@ -16,6 +16,7 @@ module ids_cmd_chk
     input logic        [            3:0] irq_enable,
     input logic        [QUEUE_PTR_W-1:0] queue_head,
     input logic        [QUEUE_PTR_W-1:0] queue_tail,
+    input logic                          soft_reset_req,
     input logic                          soft_reset_done,
     input logic                          core_rst_n,
     input logic                          start,
@@ -102,6 +103,9 @@ module ids_cmd_chk
   ) && $past(
       quiesce
   ));
+
+  a_quiesce_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_reset_req |-> quiesce);
 
   a_quiesce_through_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !core_rst_n && $past(rst_n) |-> quiesce);

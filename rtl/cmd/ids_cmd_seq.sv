@@ -90,7 +90,8 @@ module ids_cmd_seq
   assign soft_reset_active = (sr_state != SR_IDLE) || soft_reset_req;
   assign soft_reset_done   = (sr_state == SR_DONE);
   assign flush_n           = rst_n && core_rst_n;
-  assign pic.quiesce       = (sr_state != SR_IDLE);
+  // Quiesce from the request cycle, with STATUS.SOFT_RESET
+  assign pic.quiesce       = soft_reset_active;
 
   // ==========================================================================
   // Picture sequence

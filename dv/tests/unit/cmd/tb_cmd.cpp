@@ -1060,6 +1060,10 @@ int main(int argc, char** argv) {
     if (irq_before) b.wr32(REG_IRQ_STATUS, irq_before);
     uint32_t pics_before = b.rd32(REG_PICS);
     b.wr32(REG_CTRL, 3);
+    // No new AR or AW from the cycle after the write
+    t->clk = 0;
+    t->eval();
+    CHECK(t->quiesce, "quiesce not set in the cycle after the soft reset write");
     CHECK(b.rd32(REG_STATUS) & 0x2, "STATUS.SOFT_RESET not set");
     uint64_t limit = now + 5000;
     while (!(b.rd32(REG_IRQ_STATUS) & IRQ_SRST) && now < limit) b.cycle();

@@ -32,6 +32,8 @@ bind ids_cabac ids_cabac_chk u_cabac_chk (
     .coef_commit     (coef.commit),
     .coef_commit_mask(coef.commit_mask),
     .coef_discard    (coef.discard),
+    .discard_req     (discard),
+    .coef_idle       (coef_idle),
     .mb_request      (mb_cur.bin1.valid),
     .res_request     (res_cur.bin1.valid),
     .eng_fire        (mb_fire || res_fire),

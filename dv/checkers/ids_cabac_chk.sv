@@ -42,6 +42,8 @@ module ids_cabac_chk
     input logic                      coef_commit,
     input chunk_mask_t               coef_commit_mask,
     input logic                      coef_discard,
+    input logic                      discard_req,
+    input logic                      coef_idle,
 
     // Sequencers and engine
     input logic mb_request,
@@ -142,6 +144,14 @@ module ids_cabac_chk
 
   a_commit_once :
   assert property (@(posedge clk) disable iff (!rst_n) coef_commit |-> !committed_q);
+
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_commit || coef_discard |-> !coef_wr_valid);
+
+  // No block left in the level buffers at a discard
+  a_discard_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_req |-> coef_idle);
 
   // ==========================================================================
   // Neighbour context

@@ -557,10 +557,12 @@ module ids_cabac_ctl
           end
 
           // Errors: chunks already requested are written before the slot is
-          // dropped. A skipped top macroblock still held keeps the pair's
-          // inferred field and is sent ahead of the slice end.
+          // dropped. A bin response in flight at the abort may still end a
+          // block in the abort cycle, so coef_idle is trusted only after it.
+          // A skipped top macroblock still held keeps the pair's inferred
+          // field and is sent ahead of the slice end.
           C_ERR: begin
-            if (coef_idle) begin
+            if (coef_idle && !abort_q) begin
               discard   <= 1'b1;
               closing_q <= 1'b1;
               state_q   <= top_held_q ? C_SEND_TOP : C_SLICE_END;

@@ -55,9 +55,11 @@ CABAC_CASES := \
   "mbaff_slices|$(CABAC_ROT),interlace=scan=tff|10|-qp 30 -bf 2 $(CABAC_IL):tff=1:slices=3:direct=temporal:b-pyramid=normal" \
   "mbaff_noise|testsrc=size=176x144:rate=50,rotate=a=0.5*t:c=gray,noise=alls=15:allf=t,interlace=scan=tff|8|-qp 22 -bf 2 -refs 3 $(CABAC_IL):tff=1:8x8dct=0"
 
-# Damaged copies: name | clean stream | damage | seed
+# Damaged copies: name | clean stream | damage | seed. The cut B slices end
+# while a residual block is still completing, at the slot discard.
 CABAC_ERROR_CASES := \
   "cut_i22|i22|cut|3" "cut_p|p_noise|cut|3" "cut_pcm|pcm|cut|3" \
+  "cut_b|crf_b|cut|5" "cut_bs|b_spatial|cut|4" \
   "flip_i22|i22|flip|14" "flip_p|p_noise|flip|14" "flip_b|b_spatial|flip|14" \
   "flip_bt|b_temporal|flip|14" "flip_mbaff|mbaff_b|flip|14"
 
@@ -121,7 +123,7 @@ $(CABAC_MODEL): $(wildcard dv/model/*.cpp dv/model/*.h)
 	g++ -std=c++17 -O2 -o $@ $(wildcard dv/model/*.cpp)
 
 # Streams are encoded at test time from lavfi sources
-$(CABAC_STREAMS)/done: $(CABAC_MODEL) dv/tests/unit/cabac/cabac_damage.py
+$(CABAC_STREAMS)/done: $(CABAC_MODEL) dv/tests/unit/cabac/cabac_damage.py dv/tests/unit/cabac/unit.mk
 	@mkdir -p $(CABAC_STREAMS)
 	@set -e; for c in $(CABAC_CASES); do \
 	  IFS='|' read -r name src frames opts <<< "$$c"; \

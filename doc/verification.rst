@@ -867,15 +867,20 @@ Each line gives the reason.
        ``sg-cabac-zero-words`` on the staging logic before its MBAFF pair
        rework, but on the reworked logic it stalls the ``test-mbp`` seed 1
        run in picture 22, so it is not applied.
-   * - ``dmg-cabac-flip``, ``dmg-cabac-16``
-     - The ``ids_itq`` checker assertion a_close_alone fires, a residual slot
-       committed or discarded in a cycle with a chunk write, when a CABAC
-       slice closes on an error: in picture 8 of ``dmg-cabac-flip``, an I
-       picture with a flipped bit (reached only with the co-located fix
-       above), and in picture 7 of ``dmg-cabac-16``, a B picture with a
-       truncated slice. The suspect is the error close of ``ids_cabac``. Not
-       yet analysed. ``dmg-cabac-flip`` also reports one concealed
-       macroblock more than the model in picture 2.
+   * - ``dmg-cabac-16``
+     - Fails in picture 8, an I picture in which the model conceals six
+       macroblocks after a damaged slice: macroblocks 33 and 41 differ from the
+       golden decode in two luma samples at the right edge of macroblock
+       column 1, on the boundary between macroblock rows 4 and 5 (Y (31, 79)
+       expected 128, read 127; Y (31, 80) expected 128, read 125). The
+       concealment or the deblocking beside a concealed macroblock is the
+       suspect. Not yet analysed.
+   * - ``dmg-cabac-flip``
+     - Hangs in picture 3 for the co-located prefetch fault above. With that
+       fault cured it reported one concealed macroblock more than the model
+       in picture 2, and the ``ids_itq`` checker assertion a_close_alone
+       fired in picture 8, the failure that the error close of ``ids_cabac``
+       no longer shows in ``dmg-cabac-16``. Not rerun on this revision.
    * - P or B slice without any reference
      - ``ids_bsr`` closes such a slice without passing it on, so ``ids_mbp``
        never sees its first macroblock. It conceals the slice's macroblocks

@@ -883,10 +883,9 @@ Each line gives the reason.
        concealment or the deblocking beside a concealed macroblock is the
        suspect. Not yet analysed.
    * - ``dmg-cabac-flip``
-     - Reports one concealed macroblock more than the model in picture 2.
-       The ``ids_itq`` checker assertion a_close_alone fired in its picture
-       8, the failure that the error close of ``ids_cabac`` no longer shows
-       in ``dmg-cabac-16``. Not rerun on this revision.
+     - Reports one concealed macroblock more than the model in picture 2
+       (CONCEALED 4 against 3), its only error in the nine pictures. Not yet
+       analysed.
    * - P or B slice without any reference
      - ``ids_bsr`` closes such a slice without passing it on, so ``ids_mbp``
        never sees its first macroblock. It conceals the slice's macroblocks

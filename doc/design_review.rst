@@ -46,8 +46,7 @@ The first review's findings are listed below.
        DPB table by slot.
      - ``test-mbp`` (refIdxCol and slot per block), ``streams-check`` case
        ``mmco3_temporal``, top-level ``sg-mmco3-temporal``
-     - run in the unit test and the model check; the top-level case is in
-       the full set outside CI
+     - run in CI (unit test, model check and the top-level full set)
    * - 3
      - A freed reference buffer is rewritten while its old lines sit in the
        reference cache, and the next picture hits them.
@@ -101,7 +100,7 @@ The first review's findings are listed below.
      - Merge partitions with equal motion before ``ids_ref``, and take two
        rows of a narrow window per cycle.
      - ``perf-large-qp22``, ``-qp26`` and ``-qp30`` (``make test-top-later``)
-     - outside CI
+     - run in CI (later set), target met
    * - 9
      - Eight outstanding reads at 200 cycles carry about 1,500 bytes per
        600-cycle macroblock, short of a bi-predicted macroblock's needs.
@@ -207,8 +206,7 @@ The second review's cases are listed below.
        differs.
      - ``test-mbp`` co-located refetch, ``streams-check`` case
        ``listmod_temporal``, top-level ``sg-listmod-temporal``
-     - run in the unit test and the model check; the top-level case is in
-       the full set outside CI
+     - run in CI (unit test, model check and the top-level full set)
    * - S4
      - cabac_zero_words after the stop bit make end_of_slice disagree with
        the end of the NAL unit, so a good slice is flagged and its last
@@ -218,8 +216,7 @@ The second review's cases are listed below.
        cabac_zero_words, and end_of_slice is compared with it.
      - ``test-bsr`` directed case, ``streams-check`` case
        ``cabac_zero_words``, top-level ``sg-cabac-zero-words``
-     - run in the unit test and the model check; the top-level case is in
-       the full set outside CI
+     - run in CI (unit test, model check and the top-level full set)
    * - S5
      - A frame macroblock beside a field neighbour with ref_idx 1 needs
        "ref_idx greater than 1" for its CABAC context, which a single stored

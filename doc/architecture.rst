@@ -61,7 +61,7 @@ build-dependent values are listed below. The syntax decoded is identical.
      - 4096 (256 MBs)
    * - Line stores
      - on chip, full width
-     - window of 16 MB columns, backed by the row spill engine
+     - window of 16 MB columns, spilled to memory above 16 columns
    * - Reference cache
      - 32 KB
      - 8 KB
@@ -379,6 +379,30 @@ window per list. Read occupancy follows Little's law. Each outstanding read hold
 its slot for about 204 cycles, so 8 slots carry about 23 bursts per 600-cycle
 macroblock and 32 slots about 23 bursts per 150 cycles.
 
+The read bursts per macroblock of the small build at full width are budgeted
+below against those 23. Reference fills are what remains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reads
+     - Bursts per macroblock
+     - Basis
+   * - Line store spill
+     - 2.0
+     - one burst per group: 1/2 (motion), 1/4 (entropy context), 1/4
+       (samples), 2 per pair column (deblocking rows, MBAFF pairs counted as
+       one column)
+   * - Co-located records
+     - 0.5
+     - 128 bytes per macroblock in B pictures, bursts of several records
+   * - Byte stream
+     - under 0.5
+     - 256-byte bursts at QP 22
+   * - Reference fills
+     - about 19
+     - what the 8 slots leave
+
 The CABAC engine is the one loop that cannot be cut by a register. Its two-bin
 step closes in one cycle. Both candidate contexts of the second bin sit in context
 cache registers, the second bin is computed for both outcomes of the first with
@@ -420,10 +444,57 @@ banks.
 6.3 Line stores and spill
 -------------------------
 
-``ids_ipr``, ``ids_dbf`` and ``ids_mbp`` each keep a line store of the macroblock
-row above. In the large build each is an on-chip RAM indexed by macroblock column.
-In the small build each is a window of 16 columns, which the row spill engine in
-``ids_axi`` backs with the spill region.
+``ids_mbp`` (motion and entropy neighbour context), ``ids_ipr`` and ``ids_dbf``
+each keep a line store of the macroblock row above, one record per column. Each
+is an ``ids_line_store`` with a column-addressed write and read, a read-ready
+and a write-ready signal on which the unit stalls, and an ``ids_spill_if`` port
+to ``ids_axi``. In the large build the store is an on-chip RAM of 256 columns and
+both ready signals are high. In the small build it holds a window of 16 columns.
+A picture of at most 16 columns uses the window as a plain RAM. A wider picture
+spills, following the data-storage buffer of *A 160k-Gate H.264/AVC Decoder
+for HDTV* (Fig. 22.3.5), as described below.
+
+Every record the unit writes goes into a put queue of one burst's worth of
+records and out through the spill engine to the spill region. The engine reads
+the records back in write order into window slots the store has released, so the
+window holds the row above from a little behind the unit's column to about 13
+columns ahead of it. A unit that writes column c of a row never reads columns up
+to c of the row above again, so each write releases one slot once the first row
+is past. A read at a column not yet filled, or a write with a full put queue,
+stalls the unit. The slot of a record follows from the fill position and the
+reader's row and column, so the store needs no tags. The units keep the write
+order exact. In a spilling picture ``ids_mbp`` writes an empty entry for each
+pair that no slice covered, and ``ids_dbf_store`` compares full column numbers
+for its same-column bypass. A slice that starts at or before a decoded
+macroblock is dropped by both entropy decoders before it reaches the entropy
+context store, so it does not move the write position back.
+
+The spill engine (``ids_axi_spill``) keeps per store the write, response, read
+and fill positions of the current picture. It writes a full aligned group of
+columns (16 beats) per burst, or one column at the end of a row, and issues the
+AW only once the put queue holds the whole group. A record longer than one
+burst (the 17-beat deblocking record) takes a column slot of 32 beats and
+travels as two bursts, its first 16 beats and the rest, with no padding. The
+second write burst follows the first in the same state machine, and the
+column's write is acknowledged at the second B response. The second read burst
+is issued once the first has returned, and only then does the read position
+move on and the slot credit fall. It reads a group only after the
+B response of its write, only into released slots, and writes a column of a row
+only after the record of the row above in that column has come back, because
+both share one place in the spill region. Each store has one read ID and one
+write ID (0x18 + store), so a store has at most one burst in flight each way,
+and the two bursts of a long record return in order.
+The last row of a picture is not spilled. An AXI error on a spill burst is
+flagged as ERR_AXI and the burst counts as done, so the picture completes. The
+write-back completion waits for the engine to be idle, so no spill write
+follows a status record.
+
+The window must cover the unit's look-ahead plus one full read burst, or the
+unit waits on reads it has not released slots for. The largest group is 4
+columns and the look-ahead two columns, against 16 slots. In MBAFF pictures
+the motion, entropy context and sample stores hold one record per pair column
+and count pair rows. The ``ids_dbf`` store holds one record per pair column
+and counts pair rows too.
 
 The ``ids_ipr`` line store is one RAM of 512-bit words, one word per macroblock
 column. A word holds the two bottom rows of the pair row above, before
@@ -440,8 +511,8 @@ word. Registers also hold the left pair's right column in picture rows (32 luma
 and 16 chroma rows per component) and the right column and last row of the
 current pair's top macroblock.
 
-The ``ids_dbf`` line store is one RAM wrapper instance of one word per
-macroblock column, or per pair column in MBAFF. A word holds the last eight
+The ``ids_dbf`` line store (``ids_dbf_store``) is one ``ids_line_store`` of
+one 2,158-bit word per macroblock column, or per pair column in MBAFF. A word holds the last eight
 luma rows and the last four rows of each chroma plane of the macroblock or
 pair, in picture order, and the deblocking parameters of the bottom block row
 of both macroblocks of the pair (the parameters of a progressive macroblock

@@ -5,27 +5,33 @@
 // One word per MB or pair column: the last eight luma and four chroma rows
 // in picture order, and the parameters of the bottom blocks of both
 // macroblocks. A read of the column written in the same cycle takes the
-// written word (one-column pictures).
+// written word (one-column pictures). In the small build the words of
+// pictures wider than the window travel through the row spill engine.
 module ids_dbf_store
   import ids_pkg::*;
   import ids_dbf_pkg::*;
 #(
-    parameter  bit          SMALL    = 1'b0,
-    localparam int unsigned LS_COLS  = line_store_mbs(SMALL),
-    localparam int unsigned LS_COL_W = $clog2(LS_COLS)
+    parameter bit SMALL = 1'b0
 ) (
-    input  logic                                       clk,
-    input  logic                                       mbaff,
-    input  logic                                       left_field,
-    input  blk_t      [             1:0][NUM_BLKS-1:0] left_blk,
-    input  edge_par_t [             1:0]               left_bottom,
-    input  logic                                       wr_en,
-    input  logic      [    LS_COL_W-1:0]               wr_addr,
-    input  logic                                       rd_en,
-    input  logic      [    LS_COL_W-1:0]               rd_addr,
-    output logic                                       top_load,
-    output logic      [128*TOP_BLKS-1:0]               top_data,
-    output edge_par_t [             1:0]               top_bottom
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               pic_start,
+    input  logic              [        MB_X_W:0]               width,
+    input  logic                                               mbaff,
+    input  logic                                               left_field,
+    input  blk_t              [             1:0][NUM_BLKS-1:0] left_blk,
+    input  edge_par_t         [             1:0]               left_bottom,
+    input  logic                                               wr_en,
+    input  logic              [        MB_X_W:0]               wr_addr,
+    output logic                                               wr_ready,
+    input  logic                                               rd_en,
+    input  logic              [      MB_Y_W-1:0]               rd_row,
+    input  logic              [        MB_X_W:0]               rd_addr,
+    output logic                                               rd_ready,
+    output logic                                               top_load,
+    output logic              [128*TOP_BLKS-1:0]               top_data,
+    output edge_par_t         [             1:0]               top_bottom,
+           ids_spill_if.store                                  spill
 );
 
   localparam int unsigned PAR_W = $bits(edge_par_t);
@@ -77,17 +83,25 @@ module ids_dbf_store
     bypass_data <= wr_data;
   end
 
-  ids_ram_1r1w #(
-      .WIDTH(LS_W),
-      .DEPTH(LS_COLS)
+  ids_line_store #(
+      .WIDTH    (LS_W),
+      .SMALL    (SMALL),
+      .PAIR_ROWS(1'b1)
   ) u_line (
-      .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr),
-      .wr_data(wr_data),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pic_start(pic_start),
+      .width    (width),
+      .wr_en    (wr_en),
+      .wr_col   (wr_addr),
+      .wr_data  (wr_data),
+      .wr_ready (wr_ready),
+      .rd_en    (rd_en),
+      .rd_row   (rd_row),
+      .rd_col   (rd_addr),
+      .rd_data  (rd_data),
+      .rd_ready (rd_ready),
+      .spill    (spill)
   );
 
   assign word       = bypass ? bypass_data : rd_data;

@@ -914,13 +914,6 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - Quiesce after the soft reset request
-     - ``ids_cmd`` sets STATUS.SOFT_RESET from the registered request but
-       raises quiesce only in the cycle after that, so a new AR or AW can be
-       shown in that one cycle, against the Interface Specification (section
-       3.2). ``spill-reset-soft`` failed once on it, with a write-back AW two
-       cycles after the CTRL write, on a revision whose ``ids_mbp`` timing
-       differed by a cycle. It passes on this revision.
    * - Spill order on damaged streams
      - Found by reasoning, not by a test. In a picture wider than 16
        columns on the small build, a slice that starts at or before a
@@ -975,8 +968,14 @@ Each line gives the reason.
        (``u_mb.u_blkseq.phase[0]``) through ``ids_ent_mux`` to the
        ``ids_bsr`` bit window, and the ``ids_cavlc`` unit run misses its port
        budgets by up to 642.2 ps. These figures predate the CAVLC residual
-       pipeline and the restructured ``ids_dbf``. ``ids_axi`` does not
-       synthesize, so its paths are not timed. The small build has been
+       pipeline and the restructured ``ids_dbf``. A unit run of
+       ``ids_cavlc`` with the residual pipeline misses its port budget by
+       66.8 ps at five endpoints (``bits.window`` to ``bits.advance_len``);
+       the whole design has not been timed with it. ``ids_axi`` did not
+       synthesize with its hierarchy kept, because its write-back block took
+       a modport whose outputs ``ids_axi`` drives itself. The write-back block
+       now takes the picture context as plain inputs, but ``make synth`` has
+       not been run again since, so the paths of ``ids_axi`` are not timed. The small build has been
        synthesized unit by unit in part only. Placement and routing have been
        run for the CABAC arithmetic engine alone (``make synth-unit``).
    * - Mutants

@@ -123,14 +123,24 @@ The tests below pass on this revision.
 
 ## Running the checks
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
-g++ and ffmpeg with libx264 (Debian package `ffmpeg`). CI runs
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Verible, g++ and ffmpeg with libx264 (Debian package `ffmpeg`). CI
+(`.ci/run`) runs
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` the
-unit tests, the top-level tests against ffmpeg, the project-written streams
-and the reference model check, and `make elab` the Yosys elaboration checks.
-Tests listed in `dv/tests/known_issues.txt` are reported as expected failures.
+`make lint` runs Verilator `-Wall` and slang on both builds, with and without
+the RAM macro models. `make test` runs every unit test, the reference model
+check against ffmpeg, the project-written streams and all three top-level sets
+(default, full and later, `make test-top-all`). Tests listed in
+`dv/tests/known_issues.txt` are reported as expected failures. `make elab`
+runs the Yosys elaboration checks, `make formal` the SymbiYosys proofs of
+`dv/formal`, and `make mutants` applies each deliberate test bug of
+`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
+
+Outside CI: `make coverage` (line, branch and cover point figures, a run of
+more than an hour), `make synth` (ASAP7 synthesis and timing of both builds),
+`make mutant-proofs` (eqy proofs of the waived mutants) and
+`make test-top-macros` (the default set on the RAM macro models).

@@ -62,11 +62,20 @@ says otherwise.
 - Every intra mode with the 8x8 reference filter and reconstruction.
 - Deblocking of progressive and MBAFF frames in every deblocking mode,
   including edges between frame and field macroblock pairs.
+- MBAFF frames in both builds: pair neighbours for the entropy decoders,
+  intra prediction and motion prediction, spatial and temporal direct with
+  frame and field co-located pairs, field weights, constrained intra beside
+  mixed pairs, and write-back of interleaved field rows.
+- Slices that start at or before a decoded macroblock are dropped by both
+  entropy decoders; damaged slices are closed, flagged and concealed.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not built yet: timing closure of the CAVLC decoder's loop to the bit window.
-The full list is in `doc/verification.rst`, section 8.
+Not done yet: timing closure (the CAVLC decoder's loop to the bit window
+misses 3.0 ns, and the whole design has not been timed on this revision),
+CAVLC at about one coefficient per cycle, and two damaged-stream cases that
+still differ from the reference model. The full list is in
+`doc/verification.rst`, section 8.
 
 ## Measured results
 

@@ -79,42 +79,37 @@ still differ from the reference model. The full list is in
 
 ## Measured results
 
-The figures below were measured by the make targets named. The cycle figures
-use the harness's fixed 200-cycle memory latency on the throughput set (x264,
-IBBP, CABAC, 640x368 with 920 macroblocks a picture, and 3840x64 or 1920x128
-with 960). The large build's 640x368 figures and the CABAC figures come from
-the revision before the row spill engine and were not rerun on this one. The
-small build's 640x368 figures, and its 1920x128 figures except QP 26, come from
-the revision whose deblocking spill record had 9 beats; with the 17-beat record
-of MBAFF deblocking, which travels as two bursts, the 1920x128 QP 26 stream
-rose from 373.2 to 468.3 cycles per macroblock.
+The figures below were measured by the make targets named, on this revision
+unless the row says otherwise. The cycle figures use the harness's fixed
+200-cycle memory latency on the throughput set (x264, IBBP, CABAC, 640x368
+with 920 macroblocks a picture, and 3840x64 or 1920x128 with 960), each stream
+measured alone.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per macroblock, large build, QP 22 / 26 / 30 | at most 150 | 134.8 / 123.3 / 102.7 | `make test-top-later` (`perf-large-qp*`) |
-| Reference bytes per inter macroblock, large build, QP 22 / 26 / 30 | at most 1,000 | 729.5 / 727.1 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
-| CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` |
-| Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.9 (98.8 / 100.8 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
-| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 | about one (design aim) | 1.18 / 1.30 / 1.61 | `make test-cavlc` |
-| Cycles per macroblock, small build, QP 22 / 26 / 30, 640x368 | at most 600 | 429.9 / 421.9 / 335.6 | `make test-top-later` (`perf-small-qp*`) |
-| Reference bytes per inter macroblock, small build, QP 22 / 26 / 30, 640x368 | at most 1,000 | 818.1 / 774.0 / 596.9 | `make test-top-later` (`perf-small-qp*`) |
-| Cycles per macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 150 | 126.4 / 127.5 / 100.0 | `make test-top-later` (`perf-large-3840-qp*`) |
-| Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 662.7 / 587.5 / 550.4 | `make test-top-later` (`perf-large-3840-qp*`) |
-| Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 377.4 / 468.3 / 332.8 (QP 22 and 30 from the revision with the 9-beat deblocking record) | `make test-top-later` (`perf-small-1920-qp*`) |
-| Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 632.2 / 660.8 / 639.6 | `make test-top-later` (`perf-small-1920-qp*`) |
-| Spill bytes per macroblock, small build, 1920x128 (QP 26) and 640x368 (`perf-cavlc-small`) | none set | 924.0 and 1,010.1 | `make test-top-later` (`perf-small-1920-qp26`), `make test-top-full` (`perf-cavlc-small`) |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (revision before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
-| CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (revision before the per-outcome second bin kind was added) | `make synth-unit` |
+| Cycles per macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 150 | 135.2 / 123.6 / 103.0 | `make test-top-later` (`perf-large-qp*`) |
+| Cycles per macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 150 | 126.8 / 127.9 / 100.4 | `make test-top-later` (`perf-large-3840-qp*`) |
+| Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 113.1 (99.3 / 101.2 / 125.7) | `make test-top-later` (`perf-cavlc-qp22`) |
+| Cycles per macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 600 | 504.5 / 486.3 / 453.8 | `make test-top-later` (`perf-small-qp*`) |
+| Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 482.7 / 468.3 / 450.7 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 728.4 / 727.6 / 579.1 | `make test-top-later` (`perf-large-qp*`) |
+| Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 654.4 / 605.6 / 549.1 | `make test-top-later` (`perf-large-3840-qp*`) |
+| Reference bytes per inter macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 816.7 / 770.9 / 590.6 | `make test-top-later` (`perf-small-qp*`) |
+| Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 661.7 / 681.9 / 641.6 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Spill bytes per macroblock, small build, 640x368 / 1920x128 | none set | 1,010.1 / 924.0 | `make test-top-later` (`perf-small-*`) |
+| Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.60 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
+| CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
+| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.19 / 1.31 / 1.62 / 1.91 | `make test-cavlc` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (earlier revision, before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
+| CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 
-The tests below pass on this revision.
+The sets below were run on this revision by `make test`.
 
 | Set | Result | Make target |
 |---|---|---|
-| Unit tests of the units the row spill engine touches (`test-dbf`, `test-ipr`, `test-mbp`, `test-unit-axi`), both builds | every target passes; the other unit tests, the model check and the project-written streams were not rerun on this revision | `make test` |
-| Top-level default set: CAVLC I and P, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, 64x64 to 3840x32, power-of-two pitch, both resets, rejection, queue of four, row spill of the small build at 1920 and 2048 wide under stalls of each AXI channel, random backpressure and both resets | 37 of 37 | `make test-top` |
-| Top-level full set: project-written streams, damaged streams, corner cases, MBAFF | 52 of 84 at the last full run before the row spill engine, not rerun in full; on this revision `size-2048-small`, `perf-cavlc-small`, `mbaff-256-small`, `sg-mbaff-mixed-small` and the new `mbaff-spill-small` and `mbaff-spill-b-small` were run one by one and pass | `make test-top-full` |
-| Top-level later set: CABAC I, P and B, spatial and temporal direct, explicit and implicit weighting, 16 references, widths to 4096, throughput at full width | not rerun in full on this revision; `mbaff-small` and `perf-small-1920-qp26` were run one by one and pass | `make test-top-later` |
-| Reference model against ffmpeg, MBAFF included | 56 of 56 streams (not rerun on this revision) | `make model-check` |
+| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams, and the top-level sets as one target | 17 of 17 targets pass | `make test` |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 151 passed, 0 failed, 2 expected failures (`dmg-cabac-16`, `dmg-cabac-flip`), 47 of 47 cover points | `make test-top-all` |
+| Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
 
 ## Repository
 

@@ -17,7 +17,7 @@ mutants:
 	  dv/mutants/run.sh --units "$(MUTANT_UNITS)"
 	@awk -F'\t' ' \
 	  NR == FNR { if ($$1 ~ /^M/ && $$10 != "-" && $$10 != "") { waiver[$$1] = $$10; waivers++ } next } \
-	  $$1 ~ /^base-/ { if ($$3 != "passed") { print $$1 ": unmutated test " $$3; broken++ } next } \
+	  $$1 ~ /^base-/ { if ($$3 != "passed" && $$3 != "no-rows") { print $$1 ": unmutated test " $$3; broken++ } next } \
 	  $$3 == "killed" { passed++; next } \
 	  $$3 == "survived" && ($$1 in waiver) { waived++; print $$1 ": survived, waived (" waiver[$$1] ")"; next } \
 	  { failed++; print $$1 " (" $$2 "): " $$3 } \

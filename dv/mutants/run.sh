@@ -22,6 +22,10 @@ run_one() {
     unit=${job#base:}
     id=base-$unit
     test=$(awk -F'\t' -v u="$unit" '$1 ~ /^M/ && $2 == u { print $9 }' "$TABLE" | sort -u | tr '\n' ' ')
+    if [[ -z ${test// /} ]]; then
+      report "$id" "$unit" no-rows 0s "no row of the table names this unit"
+      return
+    fi
   else
     IFS=$'\t' read -r id unit file line class operator old new test waiver \
       < <(awk -F'\t' -v id="$job" '$1 == id' "$TABLE")

@@ -978,19 +978,27 @@ Each line gives the reason.
        not been run again since, so the paths of ``ids_axi`` are not timed. The small build has been
        synthesized unit by unit in part only. Placement and routing have been
        run for the CABAC arithmetic engine alone (``make synth-unit``).
+   * - Review of later architecture changes
+     - The row spill engine with its two-burst records, MBAFF deblocking
+       and its write-back order, the CAVLC residual pipeline and the
+       co-located staging rule changed the architecture after the design
+       review. No review by reviewers outside that work has been held on
+       them yet, so the design review document has no rows for them.
    * - Mutants
-     - The table and runner exist (``make -f Makefile -f
-       dv/mutants/mutants.mk mutants``), but the mutation run is not part of
-       CI yet. On its first run 22 of the 26 enabled mutants were killed. M06
-       and M28 ran into the wall-clock time-out because the ``ids_itq`` test
-       has no cycle watchdog on some waits, M18 survived because the
-       ``ids_mbp`` test sent no record past the picture's last macroblock,
-       and M15 was shown equivalent by an eqy proof that is not committed.
-       The ``ids_mbp`` test now sends such a record, and M18 is killed by
-       ``test-mbp`` (``dv/mutants/run.sh M18``).
-       M09 and M21 left the table when ``ids_dbf`` was restructured for MBAFF,
-       because their lines are gone, so ``ids_dbf`` has no mutant until a
-       later draw adds rows.
+     - ``make mutants`` runs in CI over every unit. The table holds 30
+       rows: M02, M09, M14 and M21 left it because their lines are gone
+       (``ids_cabac_mb``, ``ids_dbf`` and ``ids_mbp_nbr`` were rewritten),
+       and a later draw (seed ``ids-mutants-2``) added M31 to M34. The
+       ``ids_cabac`` rows run ``test-cabac``, because the top-level default
+       set run alone in each copy takes longer than the runner's 30-minute
+       limit. Each row and each unit's unmutated test was run on this
+       revision's RTL in separate batches, not as one ``make mutants`` run:
+       28 rows were killed, and M13 and M15 survived and are the two
+       waivers, each equivalent for the reason in its row. The eqy proof of
+       M15 (``make mutant-proofs``) was started on this machine and proved
+       about 600 of its 3,544 partitions before it was stopped, so the
+       equivalence rests on the reasoning in the table, not on a finished
+       proof. M13 has no proof.
    * - Harness seed sweep
      - The B, direct, weighting and MBAFF rows of the full and later sets ran
        at harness seeds 2 to 6 on their own build, except ``mbaff``,

@@ -1128,9 +1128,10 @@ The property sets, their sizes and their proof methods are listed below.
      - bounded, depth 12
 
 In the read path proofs the responses come only for IDs that are open at the
-subordinate, with any order, interleaving and last flag. The column and
-reference clients use tags 0 to 3, so 16 IDs can be in use against a limit of
-eight. The harness resets the module in the first cycle only, and the core
+subordinate, with any order, interleaving and last flag. All five clients
+(``ids_cmd``, ``ids_bsr``, co-located, reference and spill) take part. The
+column, reference and spill clients use tags 0 to 3, so 20 IDs can be in use
+against a limit of eight. The harness resets the module in the first cycle only, and the core
 reset is tied to the port reset. In the miss table proof the tag stage
 allocates only while an entry is free, and memory returns each request's
 beats in any order between requests.

@@ -13,10 +13,10 @@ module ids_axi_rd_formal
     input logic clk,
     input logic quiesce,
 
-    input logic [3:0]             req_valid,
-    input logic [3:0][ADDR_W-1:0] req_addr,
-    input logic [3:0][       3:0] req_len,
-    input logic [3:0][       4:0] req_tag,
+    input logic [4:0]             req_valid,
+    input logic [4:0][ADDR_W-1:0] req_addr,
+    input logic [4:0][       3:0] req_len,
+    input logic [4:0][       4:0] req_tag,
 
     input logic                  arready,
     input logic [  AXI_ID_W-1:0] rid,
@@ -26,7 +26,7 @@ module ids_axi_rd_formal
     input logic                  rvalid
 );
 
-  localparam int unsigned CLIENTS = 4;
+  localparam int unsigned CLIENTS = 5;
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned MAX_OUT = max_reads(SMALL);
   localparam int unsigned QUEUE = 4;
@@ -51,11 +51,12 @@ module ids_axi_rd_formal
   ids_rd_if bsr_rd ();
   ids_rd_if col_rd ();
   ids_rd_if ref_rd ();
+  ids_rd_if spl_rd ();
 
-  assign {ref_rd.req_valid, col_rd.req_valid, bsr_rd.req_valid, cmd_rd.req_valid} = req_valid;
-  assign {ref_rd.req_addr, col_rd.req_addr, bsr_rd.req_addr, cmd_rd.req_addr} = req_addr;
-  assign {ref_rd.req_len, col_rd.req_len, bsr_rd.req_len, cmd_rd.req_len} = req_len;
-  assign {ref_rd.req_tag, col_rd.req_tag, bsr_rd.req_tag, cmd_rd.req_tag} = req_tag;
+  assign {spl_rd.req_valid, ref_rd.req_valid, col_rd.req_valid, bsr_rd.req_valid, cmd_rd.req_valid} = req_valid;
+  assign {spl_rd.req_addr, ref_rd.req_addr, col_rd.req_addr, bsr_rd.req_addr, cmd_rd.req_addr} = req_addr;
+  assign {spl_rd.req_len, ref_rd.req_len, col_rd.req_len, bsr_rd.req_len, cmd_rd.req_len} = req_len;
+  assign {spl_rd.req_tag, ref_rd.req_tag, col_rd.req_tag, bsr_rd.req_tag, cmd_rd.req_tag} = req_tag;
 
   ids_axi_rd #(
       .SMALL(SMALL)
@@ -70,6 +71,7 @@ module ids_axi_rd_formal
       .bsr_rd       (bsr_rd),
       .col_rd       (col_rd),
       .ref_rd       (ref_rd),
+      .spl_rd       (spl_rd),
       .m_axi_arid   (arid),
       .m_axi_araddr (araddr),
       .m_axi_arlen  (arlen),
@@ -88,10 +90,16 @@ module ids_axi_rd_formal
   logic [CLIENTS-1:0] rsp_last;
   logic [CLIENTS-1:0][4:0] rsp_tag;
 
-  assign grant = {ref_rd.req_ready, col_rd.req_ready, bsr_rd.req_ready, cmd_rd.req_ready};
-  assign rsp_valid = {ref_rd.rsp_valid, col_rd.rsp_valid, bsr_rd.rsp_valid, cmd_rd.rsp_valid};
-  assign rsp_last = {ref_rd.rsp_last, col_rd.rsp_last, bsr_rd.rsp_last, cmd_rd.rsp_last};
-  assign rsp_tag = {ref_rd.rsp_tag, col_rd.rsp_tag, bsr_rd.rsp_tag, cmd_rd.rsp_tag};
+  assign grant = {
+    spl_rd.req_ready, ref_rd.req_ready, col_rd.req_ready, bsr_rd.req_ready, cmd_rd.req_ready
+  };
+  assign rsp_valid = {
+    spl_rd.rsp_valid, ref_rd.rsp_valid, col_rd.rsp_valid, bsr_rd.rsp_valid, cmd_rd.rsp_valid
+  };
+  assign rsp_last = {
+    spl_rd.rsp_last, ref_rd.rsp_last, col_rd.rsp_last, bsr_rd.rsp_last, cmd_rd.rsp_last
+  };
+  assign rsp_tag = {spl_rd.rsp_tag, ref_rd.rsp_tag, col_rd.rsp_tag, bsr_rd.rsp_tag, cmd_rd.rsp_tag};
 
   // ==========================================================================
   // Reset in the first cycle
@@ -129,17 +137,17 @@ module ids_axi_rd_formal
   // ==========================================================================
   // Granted requests not yet issued, oldest first
   // ==========================================================================
-  logic [QUEUE-1:0][1:0] queue_client;
+  logic [QUEUE-1:0][2:0] queue_client;
   logic [QUEUE-1:0][4:0] queue_tag;
   logic [QUEUE-1:0][7:0] queue_age;
   logic [      2:0]      queued;
-  logic [      1:0]      grant_client;
+  logic [      2:0]      grant_client;
   logic                  granted;
 
   always_comb begin
     grant_client = '0;
     for (int c = 0; c < CLIENTS; c++) begin
-      if (grant[c]) grant_client = 2'(c);
+      if (grant[c]) grant_client = 3'(c);
     end
   end
 
@@ -173,7 +181,7 @@ module ids_axi_rd_formal
   // The register is never written, so the solver picks the ID once.
   logic [AXI_ID_W-1:0] watch_id;
   logic                owned;
-  logic [         1:0] owner_client;
+  logic [         2:0] owner_client;
   logic [         4:0] owner_tag;
   logic                beat_seen;
   logic                beat_last;
@@ -217,6 +225,7 @@ module ids_axi_rd_formal
       e_cmd_tags : assume (req_tag[0] < 5'd4);
       e_col_tags : assume (req_tag[2] < 5'd4);
       e_ref_tags : assume (req_tag[3] < 5'd4);
+      e_spl_tags : assume (req_tag[4] < 5'd4);
       if (SET == SET_PROGRESS) begin
         e_no_quiesce : assume (!quiesce);
         e_ar_wait : assume (ar_wait < 8'(AR_WAIT) || !arvalid || arready);
@@ -228,12 +237,13 @@ module ids_axi_rd_formal
   // Properties
   // ==========================================================================
   // The POC cycle-table read of ids_bsr (tag 4) is a set-up read on ID 0x00
-  function automatic logic id_of_client(input logic [1:0] client, input logic [4:0] tag,
+  function automatic logic id_of_client(input logic [2:0] client, input logic [4:0] tag,
                                         input logic [AXI_ID_W-1:0] id);
     case (client)
-      2'd0:    return id[5:2] == 4'h0;
-      2'd1:    return (tag == 5'd4) ? id == '0 : id[5:2] == 4'h1;
-      2'd2:    return id[5:4] == 2'b01;
+      3'd0:    return id[5:2] == 4'h0;
+      3'd1:    return (tag == 5'd4) ? id == '0 : id[5:2] == 4'h1;
+      3'd2:    return id[5:3] == 3'b010;
+      3'd4:    return id[5:3] == 3'b011;
       default: return id[5] == 1'b1;
     endcase
   endfunction

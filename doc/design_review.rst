@@ -162,8 +162,9 @@ The first review's findings are listed below.
        one 128-byte fill when both lines of a row miss.
      - read occupancy printed by every ``test-top`` case, spill reads
        against reference fills in ``spill-refs-2048``
-     - run, reported; mean occupancy 5.3 to 6.1 of 8 on the small
-       build's throughput streams
+     - run, reported; mean occupancy 4.5 to 5.6 of 8 on the small
+       build's throughput streams (``make test-top-later``); co-located
+       records still move one macroblock per burst
 
 3. Cases of the second review
 =============================

@@ -110,6 +110,7 @@ The sets below were run on this revision by `make test`.
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams, and the top-level sets as one target | 17 of 17 targets pass | `make test` |
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 151 passed, 0 failed, 2 expected failures (`dmg-cabac-16`, `dmg-cabac-flip`), 47 of 47 cover points | `make test-top-all` |
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
+| Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 28 killed, 2 waived as equivalent (M13, M15), 0 failed | `make mutants` |
 
 ## Repository
 
@@ -142,7 +143,10 @@ check against ffmpeg, the project-written streams and all three top-level sets
 `dv/tests/known_issues.txt` are reported as expected failures. `make elab`
 runs the Yosys elaboration checks, `make formal` the SymbiYosys proofs of
 `dv/formal`, and `make mutants` applies each deliberate test bug of
-`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
+`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test. On this
+machine (eight cores) one CI run took about 35 minutes to the end of
+`make test`, with other work running beside it, and `make mutants` 11
+minutes on its own.
 
 Outside CI: `make coverage` (line, branch and cover point figures, a run of
 more than an hour), `make synth` (ASAP7 synthesis and timing of both builds),

@@ -720,8 +720,8 @@ small  ids_axi  ``u_wb.u_rows``                                1      384    128
 
 The entropy decoders detect truncated slice data, illegal syntax (values out of
 range, invalid codes, ref_idx beyond the active list), a macroblock count past the
-picture and a CABAC end_of_slice_flag that disagrees with the position of the RBSP
-stop bit. cabac_zero_words and trailing zero bytes after the stop bit are legal
+picture, a CABAC read past the RBSP stop bit and a CABAC end_of_slice_flag before
+the byte of the stop bit. cabac_zero_words and trailing zero bytes after the stop bit are legal
 and ignored. In each error case the slice is closed and flagged, and ``ids_mbp``
 conceals its remaining macroblocks up to the next slice's first macroblock or the
 end of the picture. Macroblocks that no slice covered are concealed the same way.

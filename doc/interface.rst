@@ -789,7 +789,7 @@ Class  Name         Event
 1      SYNTAX       illegal code or syntax value out of range
 2      MB_COUNT     macroblock count ran past the picture, or no slice covered some
                     macroblocks
-3      CABAC_TERM   end_of_slice_flag disagrees with the end of the NAL unit
+3      CABAC_TERM   end_of_slice_flag equal to 1 before the byte of the stop bit
 4      RANGE        a value was saturated at the standard's range
 5      AXI          SLVERR or DECERR response, one event per burst
 6      REJECT       picture rejected by its set-up checks
@@ -807,8 +807,19 @@ error was found and the rest of the slice, up to the next slice's first
 macroblock or the end of the picture, are concealed. A macroblock completed
 before the error is kept. Under CAVLC a slice ends early when an mb_skip_run or
 a macroblock reads the rbsp_stop_one_bit or a later bit, whatever those bits
-decode to. Under CABAC it ends early when the arithmetic decoder reads past the
-end of the NAL unit.
+decode to. Under CABAC it ends early when the arithmetic decoding engine reads a
+bit after the rbsp_stop_one_bit. The engine of a conforming slice reads the stop
+bit as the last bit of its final code word (clause 9.3.3.2.2.3) and never a
+later one.
+
+Under CABAC an error belongs to the macroblock whose syntax was being read, from
+its mb_skip_flag up to and including its end_of_slice_flag. In an MBAFF pair
+with a skipped top macroblock, the bottom macroblock's mb_skip_flag and
+mb_field_decoding_flag are read before the top macroblock is complete, and an
+error in them belongs to the bottom macroblock. An end_of_slice_flag equal to 1
+is in place when the stop bit has been read or lies in the byte that holds the
+next unread bit, because encoders may pad the final code word up to that byte.
+Anywhere else it is flagged as CABAC_TERM and its macroblock is concealed.
 
 A slice whose first_mb_in_slice is not beyond the last decoded macroblock, or
 lies outside the picture, is dropped and flagged as SLICE_DROP. A repeated slice

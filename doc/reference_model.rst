@@ -150,10 +150,10 @@ per picture on standard error and in the PIC trace line.
 Bit      Name               Cause
 =======  =================  ================================================================
 0x001    syntax             Invalid code or value out of range in slice data or a header.
-0x002    truncated          CAVLC syntax read the rbsp_stop_one_bit, or data ran past the
-                            end of the NAL unit.
+0x002    truncated          CAVLC syntax read the rbsp_stop_one_bit, the CABAC engine read a
+                            later bit, or data ran past the end of the NAL unit.
 0x004    mb_overrun         Macroblock count ran past the end of the picture.
-0x008    cabac_end          end_of_slice_flag disagrees with the end of the NAL unit.
+0x008    cabac_end          end_of_slice_flag equal to 1 before the byte of the stop bit.
 0x010    slice_order        first_mb_in_slice not above the last decoded macroblock.
 0x020    range              A coefficient or transform value was saturated.
 0x040    missing_ref        A reference list entry held no picture.
@@ -170,14 +170,18 @@ number of CONCEAL lines and the number of SLICE lines of the trace, which the
 top-level testbench compares with the status record.
 
 A syntax error, a truncated slice, a macroblock count past the picture or a
-CABAC end_of_slice_flag that disagrees with the end of the NAL unit closes the
-slice. The macroblock in which the error happened and all later macroblocks up
-to the first macroblock of the next slice, or the end of the picture, are
-concealed. A macroblock that completed before the error is kept. The
-end_of_slice_flag check passes when the bit position after the terminating bin
-is at most one past the rbsp_stop_one_bit and at most 16 bits before it, since
-an encoder may pad the arithmetic code word before the stop bit. Trailing zero
-bytes and cabac_zero_words after the stop bit are legal.
+misplaced CABAC end_of_slice_flag closes the slice. The macroblock in which the
+error happened and all later macroblocks up to the first macroblock of the next
+slice, or the end of the picture, are concealed. A macroblock that completed
+before the error is kept. Under CABAC the check for a read past the stop bit
+runs after the mb_skip_flag, after the macroblock layer and after the
+end_of_slice_flag, and each of them belongs to the current macroblock. The
+bottom macroblock's flags, read ahead after a skipped top macroblock in MBAFF,
+are checked with the bottom macroblock. The end_of_slice_flag check passes when
+the bit position after the terminating bin is one past the rbsp_stop_one_bit,
+or lies in the stop bit's byte, since an encoder may pad the arithmetic code
+word up to that byte. Trailing zero bytes and cabac_zero_words after the stop
+bit are legal.
 
 A concealed macroblock is an inter macroblock with zero motion and no
 residual. Its samples are copied from the co-located samples of the nearest

@@ -1015,9 +1015,6 @@ Each line gives the reason.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
-   * - CABAC end of slice
-     - The reference model accepts an end_of_slice_flag that lands up to 16
-       bits before the stop bit, because x264 pads the arithmetic code word.
    * - ``dmg-cabac-16``
      - Fails in picture 8, an I picture in which the model conceals six
        macroblocks after a damaged slice: macroblocks 33 and 41 differ from the
@@ -1026,10 +1023,6 @@ Each line gives the reason.
        expected 128, read 127; Y (31, 80) expected 128, read 125). The
        concealment or the deblocking beside a concealed macroblock is the
        suspect. Not yet analysed.
-   * - ``dmg-cabac-flip``
-     - Reports one concealed macroblock more than the model in picture 2
-       (CONCEALED 4 against 3), its only error in the nine pictures. Not yet
-       analysed.
    * - P or B slice without any reference
      - ``ids_bsr`` closes such a slice without passing it on, so ``ids_mbp``
        never sees its first macroblock. It conceals the slice's macroblocks

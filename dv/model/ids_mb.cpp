@@ -26,9 +26,19 @@ const int kPSubH[4]  = {8, 4, 8, 4};
 
 inline int blk_of(int x, int y) { return kBlkIdx[(y >> 2) * 4 + (x >> 2)]; }
 
-// CAVLC syntax never reads the rbsp_stop_one_bit, so a read of it or of a
-// later bit means the slice data ended early
-bool past_slice_data(const BitReader &r, bool cabac) { return r.overrun() || (!cabac && r.pos() > r.stop_bit_pos()); }
+// CAVLC syntax never reads the rbsp_stop_one_bit, and the arithmetic decoder
+// of a conforming CABAC slice reads it as the last bit of its final code word,
+// so a read of any later bit means the slice data ended early
+bool past_slice_data(const BitReader &r, bool cabac) {
+    return r.overrun() || r.pos() > r.stop_bit_pos() + (cabac ? 1 : 0);
+}
+
+// end_of_slice_flag equal to 1 leaves the stop bit read, or in the byte of the
+// next unread bit
+bool cabac_end_in_place(const BitReader &r) {
+    size_t stop = r.stop_bit_pos();
+    return r.pos() == stop + 1 || (r.pos() <= stop && stop / 8 == r.pos() / 8);
+}
 
 }  // namespace
 
@@ -294,6 +304,11 @@ void Decoder::decode_slice_data(BitReader &r) {
                 skipped = bottom_skip;
             } else {
                 skipped = cabac_mb_skip(addr);
+                if (past_slice_data(r, true)) {
+                    err_flag = kErrTruncated;
+                    error    = true;
+                    break;
+                }
             }
             if (mbaff_ && top && skipped) {
                 // a skipped top macroblock takes the field flag of the bottom one
@@ -329,12 +344,18 @@ void Decoder::decode_slice_data(BitReader &r) {
         } else if (mbaff_ && top) {
             more = true;
         } else {
+            // x264 pads the arithmetic code word up to the byte of the stop bit
             more = !cabac_.decode_terminate();
-            // x264 pads the arithmetic code word before the stop bit, so a
-            // short gap is accepted
-            if (!more && (r.pos() > r.stop_bit_pos() + 1 || r.pos() + 16 < r.stop_bit_pos())) err_flag |= kErrCabacEnd;
+            if (past_slice_data(r, true)) {
+                // the end_of_slice_flag belongs to the macroblock before it
+                err_flag = kErrTruncated;
+                error    = true;
+                --addr;
+                break;
+            }
+            if (!more && !cabac_end_in_place(r)) err_flag |= kErrCabacEnd;
         }
-        if (r.overrun()) {
+        if (past_slice_data(r, pps.cabac)) {
             err_flag = kErrTruncated;
             error    = true;
             break;

@@ -741,7 +741,9 @@ when the other macroblock of the pair was decoded.
 A reference list entry inside the active list that holds no picture, which legal
 syntax can reach after a lost reference, is filled with the concealment reference
 and flagged, so reads stay inside a DPB buffer. A P or B slice with no reference
-at all is closed as an error and concealed.
+at all is marked in its slice header (``no_reference``). The entropy decoders
+send its slice start without parsing it, and ``ids_mbp`` takes it as a slice
+closed by an error, so it conceals the slice without flagging MB_COUNT.
 
 Values that leave the standard's ranges are saturated at the range limit and
 flagged. The saturation points are fixed, so the reference model and the RTL

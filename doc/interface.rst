@@ -830,7 +830,10 @@ A concealed macroblock copies the co-located pixels of the nearest reference
 (smallest POC distance, ties to the lower slot) with zero motion and no
 residual, and is deblocked as a skipped inter macroblock. Without any reference
 it is mid-grey (128). A list entry without a picture is replaced by the
-concealment reference. CONCEALED counts every concealed macroblock. Each picture
+concealment reference. A P or B slice without any reference picture is flagged
+as REF_MISSING and closed at its first macroblock, so it is concealed up to the
+next slice's first macroblock or the end of the picture, and it counts in
+SLICE_COUNT. CONCEALED counts every concealed macroblock. Each picture
 reports every class it saw in ERR_FLAGS, and ERR_COUNTc counts at least one
 event for each picture that reports class c.
 

@@ -693,17 +693,19 @@ also runs every check of section 3.
        picture status, both builds
      - full
      - R6, corner cases
-   * - ``sg-trunc-residual`` to ``sg-no-reference`` (19 tests)
+   * - ``sg-trunc-residual`` to ``sg-no-reference-slices`` (20 tests)
      - the project-made damaged streams (truncation in residual and mvd data,
        macroblock overrun, CABAC termination, corrupt slices, saturation at
-       QP 51, missing references, slice order under CAVLC and CABAC and a
-       slice starting at the last decoded macroblock, concealment with
-       disable_deblocking_filter_idc 2) with ``--allow-errors``, against the
-       reference model's decode: the frames must match, the block must not
-       hang and must write only inside its buffers. All but
-       ``sg-slice-order-cabac``, ``sg-slice-order-tail`` and
-       ``sg-no-reference`` also compare each status record and the error
-       counters with the model's status
+       QP 51, missing references, a lost IDR picture so that the next P
+       picture has no reference at all, under CAVLC with one slice and under
+       CABAC with two of its four slices lost as well, slice order under CAVLC
+       and CABAC and a slice starting at the last decoded macroblock,
+       concealment with disable_deblocking_filter_idc 2) with
+       ``--allow-errors``, against the reference model's decode: the frames
+       must match, the block must not hang and must write only inside its
+       buffers. All but ``sg-slice-order-cabac`` and ``sg-slice-order-tail``
+       also compare each status record and the error counters with the
+       model's status
      - full
      - R6, F4, F5, S1
    * - ``mbaff-cabac-spatial`` to ``mbaff-dbf-parity`` (12 tests)
@@ -1023,14 +1025,6 @@ Each line gives the reason.
        expected 128, read 127; Y (31, 80) expected 128, read 125). The
        concealment or the deblocking beside a concealed macroblock is the
        suspect. Not yet analysed.
-   * - P or B slice without any reference
-     - ``ids_bsr`` closes such a slice without passing it on, so ``ids_mbp``
-       never sees its first macroblock. It conceals the slice's macroblocks
-       as a gap that no slice covered and flags MB_COUNT, where the Interface
-       Specification, section 10.2, and the model report REF_MISSING only.
-       ``sg-no-reference`` runs without the model status for this reason.
-       With ``--model-status`` it fails in picture 0 on ERR_FLAGS (0x084
-       against 0x080). Its frames, SLICE_COUNT and CONCEALED match.
    * - Constrained intra in MBAFF
      - Under constrained intra prediction x264 uses left-dependent intra
        modes beside an MBAFF pair of one intra and one inter macroblock,

@@ -234,6 +234,7 @@ package ids_pkg;
     logic signed [POC_W-1:0] poc_bottom;
     logic [SLOT_W-1:0]       col_slot;                // RefPicList1[0] of a B slice
     logic                    col_valid;
+    logic                    no_reference;            // P or B slice without any reference
   } slice_hdr_t;
 
   // One frame list entry. Field macroblocks of MBAFF address entry

@@ -73,6 +73,7 @@ cases=(
   "slice_order_cabac|err|testsrc2=size=176x144|6|-coder 1 -qp 28 -bf 0 -x264-params slices=4|slice_order|error_pic=2 error_flags=0x90 intact_frames=2"
   "slice_order_tail|err|testsrc2=size=176x144|6|-coder 0 -qp 28 -bf 0 -x264-params slices=4|slice_order_tail|error_pic=0 error_flags=0x90"
   "no_reference|err|testsrc2=size=176x144|5|-coder 0 -qp 28 -bf 0|no_reference|error_pic=0 error_flags=0x40"
+  "no_reference_slices|err|testsrc2=size=176x144|5|-coder 1 -qp 28 -bf 0 -x264-params slices=4|no_reference_slices|error_pic=0 error_flags=0x40"
   "cabac_slice_drop|err|testsrc2=size=128x96|9|-coder 1 -qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0|cabac_slice_drop|error_pic=4 error_flags=0x90 intact_frames=1"
 )
 

@@ -435,10 +435,10 @@ module ids_bsr
 
   assign nal_type = nal_header[4:0];
   assign nal_is_slice = !nal_header[7] && ((nal_type == NAL_SLICE) || (nal_type == NAL_IDR));
-  // A P or B slice without any reference picture is dropped before it takes a
-  // bank, so the entropy decoder never sees it and ids_mbp conceals its area.
+  // A P or B slice without any reference picture goes out marked, so that the
+  // entropy decoder skips its data and ids_mbp conceals it as a closed slice.
   assign no_reference = is_inter && !conceal_valid;
-  assign broadcast = hdr_done && hdr_parsed && !no_reference;
+  assign broadcast = hdr_done && hdr_parsed;
   assign win_take = (state_q == C_NAL) && nal_valid && nal_is_slice;
   assign win_skip     = ((state_q == C_NAL) && nal_valid && !nal_is_slice) ||
       (hdr_done && !broadcast) || ((state_q == C_SERVE) && bits.done);
@@ -550,7 +550,6 @@ module ids_bsr
               pic.mmco_arg0     <= mmco_arg0;
               pic.mmco_arg1     <= mmco_arg1;
             end
-            if (hdr_parsed && no_reference) pic.slice_count <= pic.slice_count + 16'd1;
             hdr_q.slice_num              <= slice_num_q;
             hdr_q.bank                   <= bank_q;
             hdr_q.slice_type             <= slice_type;
@@ -574,6 +573,7 @@ module ids_bsr
             hdr_q.poc_bottom             <= poc_bottom;
             hdr_q.col_slot               <= is_b ? lists[1][0].slot : '0;
             hdr_q.col_valid              <= is_b && lists[1][0].valid;
+            hdr_q.no_reference           <= no_reference;
             tab_list_q                   <= 1'b0;
             tab_idx_q                    <= '0;
             state_q                      <= broadcast ? C_BANK : C_NAL;

@@ -366,6 +366,7 @@ module ids_bsr_list
             pass_q       <= '0;
             list_q       <= '0;
             best_found_q <= 1'b0;
+            best_slot_q  <= '0;
             ref_missing  <= 1'b0;
             list_sel_q   <= 1'b0;
             pred_q       <= {2{NUM_W'(frame_num)}};

@@ -389,9 +389,10 @@ module ids_cabac_ctl
               closing_q  <= 1'b0;
               // A slice that starts at or before a macroblock already decoded
               // is not parsed. ids_mbp drops and flags it, and residual slots
-              // committed for it would never be read.
-              drop_q     <= behind;
-              state_q    <= behind ? C_SLICE_START : C_ALIGN;
+              // committed for it would never be read. A slice without any
+              // reference is not parsed either, and ids_mbp conceals it.
+              drop_q     <= behind || bits.hdr.no_reference;
+              state_q    <= (behind || bits.hdr.no_reference) ? C_SLICE_START : C_ALIGN;
             end else if (bits.pic_end) begin
               state_q <= C_PIC_END;
             end

@@ -260,9 +260,11 @@ module ids_cavlc_slice
 
         // A slice that starts at or before a macroblock already decoded is
         // not parsed. ids_mbp drops and flags it, and no residual slot is
-        // committed for macroblocks it would discard.
+        // committed for macroblocks it would discard. A slice without any
+        // reference is not parsed either, and ids_mbp conceals it.
         S_LOOP: begin
-          if ((MB_ADDR_W + 1)'(slice_hdr.first_mb) < pic_next_q) state_q <= S_CLOSE;
+          if (((MB_ADDR_W + 1)'(slice_hdr.first_mb) < pic_next_q) || slice_hdr.no_reference)
+            state_q <= S_CLOSE;
           else state_q <= i_slice ? S_MB_START : S_SKIP_RUN;
         end
 

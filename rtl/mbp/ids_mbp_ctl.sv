@@ -317,7 +317,7 @@ module ids_mbp_ctl
                   dropping <= 1'b1;
                 end else begin
                   dropping    <= 1'b0;
-                  closed      <= 1'b0;
+                  closed      <= tok.hdr.no_reference;
                   ctx         <= ctx_of(tok.hdr);
                   ctx_valid   <= 1'b1;
                   slice_first <= 1'b1;

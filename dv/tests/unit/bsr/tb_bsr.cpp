@@ -21,7 +21,7 @@ static const int      NUM_SLOTS  = 17;
 static const int      PARAMS_W   = 273;
 static const int      DESC_W     = 341;
 static const int      SLOT_BITS  = 204;
-static const int      HDR_W      = 164;
+static const int      HDR_W      = 165;
 static const int      ENTRY_W    = 122;
 static const uint64_t STREAM_TAB = 4;
 static const uint64_t TIMEOUT    = 400000;
@@ -95,21 +95,23 @@ template <class W> static void load(W &port, const Packer &p) {
 // Expected broadcasts
 // ============================================================================
 struct HdrFields {
-    int64_t v[23];
+    int64_t v[24];
 };
 
-static const int HDR_WIDTHS[23] = {16, 1, 2, 16, 16, 1, 2, 1, 1, 5, 5, 2, 6, 2, 5, 5, 2, 3, 3, 32, 32, 5, 1};
-static const bool HDR_SIGNED[23] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0, 1, 1, 0, 0};
-static const char *HDR_NAMES[23] = {"slice_num", "bank", "slice_type", "first_mb", "frame_num", "idr",
+static const int HDR_FIELDS = 24;
+static const int HDR_WIDTHS[24] = {16, 1, 2, 16, 16, 1, 2, 1, 1, 5, 5, 2, 6, 2, 5, 5, 2, 3, 3, 32, 32, 5, 1, 1};
+static const bool HDR_SIGNED[24] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0, 1, 1, 0, 0, 0};
+static const char *HDR_NAMES[24] = {"slice_num", "bank", "slice_type", "first_mb", "frame_num", "idr",
                                     "nal_ref_idc", "mbaff_frame", "direct_spatial", "num_l0", "num_l1",
                                     "cabac_init_idc", "slice_qp", "disable_deblocking_idc",
                                     "filter_offset_a", "filter_offset_b", "weight_mode", "luma_log2_wd",
-                                    "chroma_log2_wd", "poc_top", "poc_bottom", "col_slot", "col_valid"};
+                                    "chroma_log2_wd", "poc_top", "poc_bottom", "col_slot", "col_valid",
+                                    "no_reference"};
 
 static HdrFields unpack_hdr(const uint32_t *w) {
     HdrFields h;
     Unpacker  u(w, HDR_W);
-    for (int i = 0; i < 23; ++i) h.v[i] = HDR_SIGNED[i] ? u.sget(HDR_WIDTHS[i]) : int64_t(u.get(HDR_WIDTHS[i]));
+    for (int i = 0; i < HDR_FIELDS; ++i) h.v[i] = HDR_SIGNED[i] ? u.sget(HDR_WIDTHS[i]) : int64_t(u.get(HDR_WIDTHS[i]));
     return h;
 }
 
@@ -137,7 +139,6 @@ struct ExpSlice {
 
 struct Expect {
     std::vector<ExpSlice> slices;
-    size_t                closed = 0;  // slices without any reference
     unsigned              err = 0;
     bool                  have_status = false;
     Slice                 first;
@@ -212,20 +213,16 @@ static Expect expect_picture(const Picture &pic) {
             cov.swap += plain.list[1].size() > 1 && plain.list[0][0] == plain.list[1][1] &&
                         !(plain.list[0][0] == plain.list[1][0]);
         }
-        if (s.inter() && !ls.any_ref) {
-            ex.closed++;
-            continue;
-        }
-
         ExpSlice e;
         int wm  = s.weight_mode(pic.params);
         int lwd  = wm == 1 ? int(s.luma_log2) : wm == 2 ? 5 : 0;
         int cwd  = wm == 1 ? int(s.chroma_log2) : wm == 2 ? 5 : 0;
-        int64_t h[23] = {slice_num, slice_num & 1, s.type, int64_t(s.first_mb) << pic.params.mbaff,
+        int64_t h[24] = {slice_num, slice_num & 1, s.type, int64_t(s.first_mb) << pic.params.mbaff,
                          s.frame_num, s.idr, s.ref_idc, pic.params.mbaff, s.direct_spatial,
                          s.num_l0, s.num_l1, s.cabac_init_idc, s.slice_qp, s.dbf_idc, s.alpha * 2,
                          s.beta * 2, wm, lwd, cwd, poc.top, poc.bottom,
-                         s.is_b() ? ls.list[1][0].slot : 0, s.is_b() ? ls.list[1][0].valid : 0};
+                         s.is_b() ? ls.list[1][0].slot : 0, s.is_b() ? ls.list[1][0].valid : 0,
+                         s.inter() && !ls.any_ref};
         std::memcpy(e.hdr.v, h, sizeof(h));
         for (int l = 0; l < 2; ++l) {
             for (size_t k = 0; k < ls.list[l].size(); ++k) {
@@ -485,12 +482,13 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
             if (next_slice < ex.slices.size()) {
                 es = &ex.slices[next_slice];
                 HdrFields h = unpack_hdr(&t->bits_hdr[0]);
-                for (int i = 0; i < 23; ++i)
+                for (int i = 0; i < HDR_FIELDS; ++i)
                     CHECK(h.v[i] == es->hdr.v[i], "%s: bits.hdr.%s differs", label, HDR_NAMES[i]);
                 in_slice = true;
                 pos      = es->data_bit;
                 int r    = int(rnd(100));
-                if (r < 8) end_pos = pos + rnd(uint32_t(es->stop - pos + 1));
+                if (es->hdr.v[23]) end_pos = pos;
+                else if (r < 8) end_pos = pos + rnd(uint32_t(es->stop - pos + 1));
                 else if (r < 16) end_pos = es->stop + rnd(80);
                 else end_pos = es->stop;
                 cov.early_done += end_pos < es->stop;
@@ -620,8 +618,7 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
     CHECK(next_slice == ex.slices.size(), "%s: %zu of %zu slices broadcast", label, next_slice, ex.slices.size());
     CHECK(bursts.empty(), "%s: reads outstanding at fe_done", label);
     CHECK(err_seen == expect_err, "%s: errors %03x, expected %03x", label, err_seen, expect_err);
-    // A slice without any reference is closed unbroadcast, and it counts
-    CHECK(t->st_slice_count == ex.slices.size() + ex.closed, "%s: slice_count %d", label, t->st_slice_count);
+    CHECK(t->st_slice_count == ex.slices.size(), "%s: slice_count %d", label, t->st_slice_count);
     if (ex.have_status) {
         const Slice &s = ex.first;
         CHECK(int32_t(t->st_poc_top) == ex.first_poc.top, "%s: status poc_top %d expected %d", label,

@@ -60,6 +60,7 @@ struct SliceHdr {
   int32_t poc_bottom = 0;
   int col_slot = 0;
   int col_valid = 0;
+  int no_reference = 0;
   int list_slot[2][16] = {};
   int list_valid[2][16] = {};
 };

@@ -129,7 +129,7 @@ Bits pack_mb(const MbSyn &m) {
 }
 
 Bits pack_hdr(const SliceHdr &h) {
-  Packer p(164);
+  Packer p(165);
   p.put(h.slice_num, 16);
   p.put(h.bank, 1);
   p.put(h.slice_type, 2);
@@ -153,6 +153,7 @@ Bits pack_hdr(const SliceHdr &h) {
   p.put((uint32_t)h.poc_bottom, 32);
   p.put(h.col_slot, 5);
   p.put(h.col_valid, 1);
+  p.put(h.no_reference, 1);
   if (p.pos != 0) {
     fprintf(stderr, "slice_hdr_t layout mismatch\n");
     exit(2);
@@ -660,7 +661,7 @@ class Bench {
     for (int i = 0; i < 5; i++) tick();
     top_->rst_n = 1;
     tick();
-    if (top_->w_mb_syntax != 1338 || top_->w_slice_hdr != 164 || top_->w_nb_ctx != 380 ||
+    if (top_->w_mb_syntax != 1338 || top_->w_slice_hdr != 165 || top_->w_nb_ctx != 380 ||
         top_->w_mb_info != 140 || top_->w_dbf_info != 1167 || top_->w_mv_part != 136) {
       fprintf(stderr, "record widths differ from the test's field tables\n");
       exit(2);

@@ -167,6 +167,13 @@ reported must read zero, and every other one at least the number of pictures
 that reported it, because the specification counts one event per report of
 each unit.
 
+Beyond the seeds in the test list, the damage generator was run once on this
+revision over the x264 CABAC source of the ``dmg-cabac`` rows with seeds 40 to
+51 (every kind), 2 to 5 (flips only) and 2 to 5 (truncation only), and over the
+MBAFF source of the ``dmg-mbaff`` rows with seeds 60 to 67. Each of the 28
+streams ran in both builds with ``--model-status``, and all 56 runs passed. The
+sweep is not part of ``make test``.
+
 At the end of a run PIC_COUNT, MB_COUNT and every ERR_COUNT are compared with
 the testbench's counts, STATUS must read idle and empty, QUEUE_HEAD must equal
 QUEUE_TAIL, no AXI transaction may be outstanding and ``irq`` must be low.
@@ -691,6 +698,13 @@ also runs every check of section 3.
        only, to the last slices of B, P and I pictures. Frames against the
        model, status records and error counters against the model's
        picture status, both builds
+     - full
+     - R6, corner cases
+   * - ``dmg-mbaff-62``, ``dmg-mbaff-64``
+     - x264 CABAC MBAFF streams of 128x96 with mixed field and frame pairs,
+       I, P and B pictures and three slices per picture, damaged in the same
+       way (seeds 62 and 64). Checked as the rows above, large and small
+       build
      - full
      - R6, corner cases
    * - ``sg-trunc-residual`` to ``sg-no-reference-slices`` (20 tests)

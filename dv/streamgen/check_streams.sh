@@ -94,6 +94,11 @@ done
 # pictures
 cases+=("damage_cabac_flip|err|testsrc2=size=128x96|9|$D_CABAC|damage:1:flip|")
 cases+=("damage_cabac_trunc|err|testsrc2=size=128x96|9|$D_CABAC|damage:1:trunc|")
+# MBAFF frames of mixed field and frame pairs
+D_MBAFF="-coder 1 -qp 26 -bf 2 -refs 2 -g 4 -flags +ildct -x264-params interlaced=1:tff=1:slices=3:b-adapt=0:scenecut=0"
+for seed in 62 64; do
+  cases+=("damage_mbaff_$seed|err|testsrc2=size=128x96:rate=50,rotate=a=t:c=gray,interlace=scan=tff|9|$D_MBAFF|damage:$seed:all|")
+done
 
 # ----------------------------------------------------------------------------
 # Helpers

@@ -809,14 +809,15 @@ before the error is kept. Under CAVLC a slice ends early when an mb_skip_run or
 a macroblock reads the rbsp_stop_one_bit or a later bit, whatever those bits
 decode to. Under CABAC it ends early when the arithmetic decoding engine reads a
 bit after the rbsp_stop_one_bit. The engine of a conforming slice reads the stop
-bit as the last bit of its final code word (clause 9.3.3.2.2.3) and never a
-later one.
+bit as the last bit of its final code word (clauses 9.3.3.2.2.3 and 9.3.4.5)
+and never a later one.
 
 Under CABAC an error belongs to the macroblock whose syntax was being read, from
 its mb_skip_flag up to and including its end_of_slice_flag. In an MBAFF pair
 with a skipped top macroblock, the bottom macroblock's mb_skip_flag and
-mb_field_decoding_flag are read before the top macroblock is complete, and an
-error in them belongs to the bottom macroblock. An end_of_slice_flag equal to 1
+mb_field_decoding_flag are read before the top macroblock is complete. An error
+in them belongs to the bottom macroblock, and the top macroblock is kept with
+the inferred field decoding flag. An end_of_slice_flag equal to 1
 is in place when the stop bit has been read or lies in the byte that holds the
 next unread bit, because encoders may pad the final code word up to that byte.
 Anywhere else it is flagged as CABAC_TERM and its macroblock is concealed.

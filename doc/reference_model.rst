@@ -177,7 +177,8 @@ before the error is kept. Under CABAC the check for a read past the stop bit
 runs after the mb_skip_flag, after the macroblock layer and after the
 end_of_slice_flag, and each of them belongs to the current macroblock. The
 bottom macroblock's flags, read ahead after a skipped top macroblock in MBAFF,
-are checked with the bottom macroblock. The end_of_slice_flag check passes when
+are checked with the bottom macroblock, and a skipped top macroblock whose
+bottom macroblock fails there keeps the inferred field flag. The end_of_slice_flag check passes when
 the bit position after the terminating bin is one past the rbsp_stop_one_bit,
 or lies in the stop bit's byte, since an encoder may pad the arithmetic code
 word up to that byte. Trailing zero bytes and cabac_zero_words after the stop

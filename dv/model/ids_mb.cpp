@@ -319,7 +319,9 @@ void Decoder::decode_slice_data(BitReader &r) {
                 bottom_skip          = cabac_mb_skip(addr + 1);
                 bottom_coded         = !bottom_skip;
                 bottom_field         = bottom_skip ? field : cabac_field_flag(addr);
-                field                = bottom_field;
+                // a read past the stop bit here belongs to the bottom
+                // macroblock, and the top one keeps the inferred field flag
+                if (!past_slice_data(r, true)) field = bottom_field;
             }
         }
         if (mbaff_ && !skipped) {

@@ -721,16 +721,16 @@ small  ids_axi  ``u_wb.u_rows``                                1      384    128
 The entropy decoders detect truncated slice data, illegal syntax (values out of
 range, invalid codes, ref_idx beyond the active list), a macroblock count past the
 picture, a CABAC read past the RBSP stop bit and a CABAC end_of_slice_flag before
-the byte of the stop bit. cabac_zero_words and trailing zero bytes after the stop bit are legal
-and ignored. In each error case the slice is closed and flagged, and ``ids_mbp``
-conceals its remaining macroblocks up to the next slice's first macroblock or the
-end of the picture. Macroblocks that no slice covered are concealed the same way.
-A slice whose first macroblock is not beyond the last decoded one is dropped and
-flagged. The entropy decoder does not parse such a slice, because residual
-slots committed for macroblocks that ``ids_mbp`` discards would never be read
-and would fill the residual buffer. Both entropy decoders implement this rule.
-They send the slice-start record alone, and ``ids_mbp`` drops the slice and
-flags SLICE_DROP.
+the byte of the stop bit. cabac_zero_words and trailing zero bytes after the stop
+bit are legal and ignored. In each error case the slice is closed and flagged, and
+``ids_mbp`` conceals its remaining macroblocks up to the next slice's first
+macroblock or the end of the picture. Macroblocks that no slice covered are
+concealed the same way. A slice whose first macroblock is not beyond the last
+decoded one is dropped and flagged. The entropy decoder does not parse such a
+slice, because residual slots committed for macroblocks that ``ids_mbp`` discards
+would never be read and would fill the residual buffer. Both entropy decoders
+implement this rule. They send the slice-start record alone, and ``ids_mbp`` drops
+the slice and flags SLICE_DROP.
 
 A concealed macroblock is decoded as an inter macroblock with zero motion, no
 residual and the slice QP, from the nearest reference (smallest POC distance,

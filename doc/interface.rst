@@ -817,10 +817,10 @@ its mb_skip_flag up to and including its end_of_slice_flag. In an MBAFF pair
 with a skipped top macroblock, the bottom macroblock's mb_skip_flag and
 mb_field_decoding_flag are read before the top macroblock is complete. An error
 in them belongs to the bottom macroblock, and the top macroblock is kept with
-the inferred field decoding flag. An end_of_slice_flag equal to 1
-is in place when the stop bit has been read or lies in the byte that holds the
-next unread bit, because encoders may pad the final code word up to that byte.
-Anywhere else it is flagged as CABAC_TERM and its macroblock is concealed.
+the inferred field decoding flag. An end_of_slice_flag equal to 1 is in place
+when the stop bit has been read or lies in the byte that holds the next unread
+bit, because encoders may pad the final code word up to that byte. Anywhere else
+it is flagged as CABAC_TERM and its macroblock is concealed.
 
 A slice whose first_mb_in_slice is not beyond the last decoded macroblock, or
 lies outside the picture, is dropped and flagged as SLICE_DROP. A repeated slice

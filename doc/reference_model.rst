@@ -178,11 +178,11 @@ runs after the mb_skip_flag, after the macroblock layer and after the
 end_of_slice_flag, and each of them belongs to the current macroblock. The
 bottom macroblock's flags, read ahead after a skipped top macroblock in MBAFF,
 are checked with the bottom macroblock, and a skipped top macroblock whose
-bottom macroblock fails there keeps the inferred field flag. The end_of_slice_flag check passes when
-the bit position after the terminating bin is one past the rbsp_stop_one_bit,
-or lies in the stop bit's byte, since an encoder may pad the arithmetic code
-word up to that byte. Trailing zero bytes and cabac_zero_words after the stop
-bit are legal.
+bottom macroblock fails there keeps the inferred field flag. The
+end_of_slice_flag check passes when the bit position after the terminating bin
+is one past the rbsp_stop_one_bit, or lies in the stop bit's byte, since an
+encoder may pad the arithmetic code word up to that byte. Trailing zero bytes
+and cabac_zero_words after the stop bit are legal.
 
 A concealed macroblock is an inter macroblock with zero motion and no
 residual. Its samples are copied from the co-located samples of the nearest

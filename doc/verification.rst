@@ -1001,20 +1001,23 @@ Each line gives the reason.
        review. No review by reviewers outside that work has been held on
        them yet, so the design review document has no rows for them.
    * - Mutants
-     - ``make mutants`` runs in CI over every unit. The table holds 30
-       rows: M02, M09, M14 and M21 left it because their lines are gone
+     - ``make mutants`` runs in CI over every unit. The table holds 31 rows:
+       M02, M09, M14 and M21 left it because their lines are gone
        (``ids_cabac_mb``, ``ids_dbf`` and ``ids_mbp_nbr`` were rewritten),
-       and a later draw (seed ``ids-mutants-2``) added M31 to M34. The
-       ``ids_cabac`` rows run ``test-cabac``, because the top-level default
-       set run alone in each copy takes longer than the runner's 30-minute
-       limit. One ``make mutants`` run on this revision took 11 minutes on
-       eight cores: every unit's unmutated test passed, 28 rows were
-       killed, and M13 and M15 survived and are the two waivers, each
-       equivalent for the reason in its row. The eqy proof of
-       M15 (``make mutant-proofs``) was started on this machine and proved
-       about 600 of its 3,544 partitions before it was stopped, so the
-       equivalence rests on the reasoning in the table, not on a finished
-       proof. M13 has no proof.
+       and a later draw (seed ``ids-mutants-2``) added M31 to M34. M20 left
+       it when ``ids_bsr`` began to pass on slices without any reference, and
+       a third draw (seed ``ids-mutants-3``, one row per class) added M35 and
+       M36, which ``dv/mutants/run.sh M35 M36`` ran on their own: both were
+       killed. The ``ids_cabac`` rows run ``test-cabac``, because the
+       top-level default set run alone in each copy takes longer than the
+       runner's 30-minute limit. One ``make mutants`` run on the revision
+       before the third draw took 11 minutes on eight cores: every unit's
+       unmutated test passed, 28 rows were killed, and M13 and M15 survived
+       and are the two waivers, each equivalent for the reason in its row.
+       The eqy proof of M15 (``make mutant-proofs``) was started on this
+       machine and proved about 600 of its 3,544 partitions before it was
+       stopped, so the equivalence rests on the reasoning in the table, not
+       on a finished proof. M13 has no proof.
    * - Harness seed sweep
      - The B, direct, weighting and MBAFF rows of the full and later sets ran
        at harness seeds 2 to 6 on their own build, except ``mbaff``,

@@ -7,4 +7,5 @@ rtl/dbf/ids_dbf_strength.sv
 rtl/dbf/ids_dbf_buf.sv
 rtl/dbf/ids_dbf_store.sv
 rtl/dbf/ids_dbf_emit.sv
+rtl/dbf/ids_dbf_edge.sv
 rtl/dbf/ids_dbf.sv

@@ -1,0 +1,384 @@
+// ============================================================================
+// ids_dbf_edge.sv : edge op issue and filter pipeline
+// ============================================================================
+
+// Ops issue in a fixed order and pass through decode, read and two filter
+// stages. Ops that share samples are at least four cycles apart, which covers
+// the three-cycle read-to-write latency, so the pipeline needs no hazard
+// check.
+module ids_dbf_edge
+  import ids_pkg::*;
+  import ids_dbf_pkg::*;
+#(
+    parameter int unsigned LINES = 4
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   start_mb,
+    input  logic                   run,
+    input  logic                   mbaff,
+    input  dbf_info_t              cur,
+    input  logic                   cur_field,
+    input  logic                   cur_bottom,
+    input  logic                   left_field,
+    input  logic                   above_field,
+    input  logic                   has_top,
+    input  edge_par_t   [1:0]      left_par,
+    input  edge_par_t   [1:0]      top_par,
+    input  edge_par_t              pair_bottom,
+    input  logic signed [4:0]      cb_offset,
+    input  logic signed [4:0]      cr_offset,
+    output logic        [1:0]      rd_p_src,
+    output logic                   rd_p_mb,
+    output logic        [3:0][6:0] rd_p_ptr,
+    output logic        [3:0][6:0] rd_q_ptr,
+    input  blk_t                   p_read,
+    input  blk_t                   q_read,
+    output logic                   wb_valid,
+    output logic        [1:0]      wb_p_src,
+    output logic                   wb_p_mb,
+    output logic        [3:0][6:0] wb_p_ptr,
+    output logic        [3:0][6:0] wb_q_ptr,
+    output slice_t      [3:0]      wb_p_data,
+    output slice_t      [3:0]      wb_q_data,
+    output logic        [3:0][3:0] wb_p_mask,
+    output logic        [3:0][3:0] wb_q_mask,
+    output logic                   left_done,
+    output logic                   top_done,
+    output logic                   ops_done
+);
+
+  localparam int unsigned GROUPS = 4 / LINES;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned OP_W = 6;
+  localparam logic [OP_W-1:0] OP_LUMA_TOP_LAST = OP_W'(27);
+  localparam logic [OP_W-1:0] OP_CHROMA_TOP_LAST = OP_W'(47);
+  localparam logic [OP_W-1:0] OP_LEFT_LAST = OP_W'(7);
+  localparam logic [OP_W-1:0] OP_LAST = OP_W'(55);
+
+  // ==========================================================================
+  // Edge segment sequence
+  // ==========================================================================
+  // Each op covers one 4-line segment in GROUPS steps of LINES lines. The
+  // second field passes of the top edges run only for a frame macroblock
+  // under a field pair.
+  logic [   OP_W-1:0]      op_n;
+  logic [GROUP_W-1:0]      op_g;
+  logic                    issue;
+  logic                    ops_issued;
+  logic                    two_pass;
+  logic                    op_vertical;
+  logic                    op_chroma;
+  logic                    op_comp;
+  logic [        1:0]      op_edge;
+  logic [        1:0]      op_seg;
+  logic                    op_mb_edge;
+  logic [        1:0]      op_p_src;
+  logic                    op_p_mb;
+  logic [        3:0][6:0] op_p_ptr;
+  logic [        3:0][6:0] op_q_ptr;
+  logic [        3:0][3:0] op_q_luma_row;
+  logic [        1:0]      op_bs_slot;
+  logic [        5:0]      op_t_last;
+
+  assign two_pass = !cur_field && !cur_bottom && above_field;
+  assign op_t_last = two_pass ? 6'd51 : 6'd47;
+
+  // The first op decodes three cycles after the stream starts, so op n reads
+  // blocks up to stream position n + 1, which a parity-grouped left-edge op
+  // of a frame macroblock beside a field pair needs.
+  assign issue = run && !ops_issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_n       <= '0;
+      op_g       <= '0;
+      ops_issued <= 1'b0;
+    end else if (start_mb) begin
+      op_n       <= '0;
+      op_g       <= '0;
+      ops_issued <= 1'b0;
+    end else if (issue) begin
+      op_g <= (op_g == GROUP_W'(GROUPS - 1)) ? '0 : op_g + 1'b1;
+      if (op_g == GROUP_W'(GROUPS - 1)) begin
+        if (!two_pass && (op_n == OP_LUMA_TOP_LAST || op_n == OP_CHROMA_TOP_LAST))
+          op_n <= op_n + OP_W'(5);
+        else op_n <= op_n + 1'b1;
+        if (op_n == OP_LAST) ops_issued <= 1'b1;
+      end
+    end
+  end
+
+  ids_dbf_op u_op (
+      .op_n       (op_n),
+      .mbaff      (mbaff),
+      .cur_field  (cur_field),
+      .cur_bottom (cur_bottom),
+      .left_field (left_field),
+      .above_field(above_field),
+      .vertical   (op_vertical),
+      .chroma     (op_chroma),
+      .comp       (op_comp),
+      .edge_n     (op_edge),
+      .seg        (op_seg),
+      .mb_edge    (op_mb_edge),
+      .p_src      (op_p_src),
+      .p_mb       (op_p_mb),
+      .p_ptr      (op_p_ptr),
+      .q_ptr      (op_q_ptr),
+      .q_luma_row (op_q_luma_row),
+      .bs_slot    (op_bs_slot)
+  );
+
+  // ==========================================================================
+  // Boundary strength and thresholds
+  // ==========================================================================
+  edge_par_t                  p_par;
+  logic      [LINES-1:0][2:0] line_bs;
+  logic      [      7:0]      th_alpha;
+  logic      [      4:0]      th_beta;
+  logic      [      2:0][4:0] th_tc0;
+
+  always_comb begin
+    case (op_p_src)
+      SRC_LEFT: p_par = left_par[op_p_mb];
+      SRC_TOP:  p_par = top_par[op_p_mb];
+      default:  p_par = pair_bottom;
+    endcase
+  end
+
+  ids_dbf_strength #(
+      .LINES(LINES)
+  ) u_strength (
+      .clk          (clk),
+      .issue        (issue),
+      .mbaff        (mbaff),
+      .op_g         (op_g),
+      .op_vertical  (op_vertical),
+      .op_chroma    (op_chroma),
+      .op_comp      (op_comp),
+      .op_edge      (op_edge),
+      .op_seg       (op_seg),
+      .op_mb_edge   (op_mb_edge),
+      .op_bs_slot   (op_bs_slot),
+      .op_p_src     (op_p_src),
+      .op_p_ptr     (op_p_ptr),
+      .op_q_ptr     (op_q_ptr),
+      .op_q_luma_row(op_q_luma_row),
+      .cur          (cur),
+      .cur_field    (cur_field),
+      .has_top      (has_top),
+      .p_par        (p_par),
+      .left_slice   (left_par[0].slice_num),
+      .cb_offset    (cb_offset),
+      .cr_offset    (cr_offset),
+      .line_bs      (line_bs),
+      .alpha        (th_alpha),
+      .beta         (th_beta),
+      .tc0          (th_tc0)
+  );
+
+  // ==========================================================================
+  // Decode stage
+  // ==========================================================================
+  // Strength and thresholds are registered a cycle ahead of the block read,
+  // which keeps the read-to-write latency of the samples at three cycles.
+  logic                    ds_valid;
+  logic [   OP_W-1:0]      ds_n;
+  logic [GROUP_W-1:0]      ds_g;
+  logic                    ds_vertical;
+  logic                    ds_chroma;
+  logic [  LINES-1:0][2:0] ds_bs;
+  logic [        7:0]      ds_alpha;
+  logic [        4:0]      ds_beta;
+  logic [        2:0][4:0] ds_tc0;
+  logic [        1:0]      ds_p_src;
+  logic                    ds_p_mb;
+  logic [        3:0][6:0] ds_p_ptr;
+  logic [        3:0][6:0] ds_q_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ds_valid <= 1'b0;
+    else ds_valid <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      ds_n        <= op_n;
+      ds_g        <= op_g;
+      ds_vertical <= op_vertical;
+      ds_chroma   <= op_chroma;
+      ds_p_src    <= op_p_src;
+      ds_p_mb     <= op_p_mb;
+      ds_p_ptr    <= op_p_ptr;
+      ds_q_ptr    <= op_q_ptr;
+      ds_bs       <= line_bs;
+      ds_alpha    <= th_alpha;
+      ds_beta     <= th_beta;
+      ds_tc0      <= th_tc0;
+    end
+  end
+
+  assign rd_p_src = ds_p_src;
+  assign rd_p_mb  = ds_p_mb;
+  assign rd_p_ptr = ds_p_ptr;
+  assign rd_q_ptr = ds_q_ptr;
+
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+  logic                    rs_valid;
+  logic [   OP_W-1:0]      rs_n;
+  logic [GROUP_W-1:0]      rs_g;
+  logic                    rs_vertical;
+  logic                    rs_chroma;
+  logic [        1:0]      rs_p_src;
+  logic                    rs_p_mb;
+  logic [        3:0][6:0] rs_p_ptr;
+  logic [        3:0][6:0] rs_q_ptr;
+  blk_t                    rs_p;
+  blk_t                    rs_q;
+  logic [  LINES-1:0][2:0] rs_bs;
+  logic [        7:0]      rs_alpha;
+  logic [        4:0]      rs_beta;
+  logic [        2:0][4:0] rs_tc0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rs_valid <= 1'b0;
+    else rs_valid <= ds_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ds_valid) begin
+      rs_n        <= ds_n;
+      rs_g        <= ds_g;
+      rs_vertical <= ds_vertical;
+      rs_chroma   <= ds_chroma;
+      rs_p_src    <= ds_p_src;
+      rs_p_mb     <= ds_p_mb;
+      rs_p_ptr    <= ds_p_ptr;
+      rs_q_ptr    <= ds_q_ptr;
+      rs_p        <= p_read;
+      rs_q        <= q_read;
+      rs_bs       <= ds_bs;
+      rs_alpha    <= ds_alpha;
+      rs_beta     <= ds_beta;
+      rs_tc0      <= ds_tc0;
+    end
+  end
+
+  // ==========================================================================
+  // Filter stages
+  // ==========================================================================
+  // Slice i of a side is row i of its block: a line for vertical edges, a
+  // depth for horizontal edges (p3 first, q0 first).
+  function automatic logic [3:0] pos(input logic vertical, input logic p_side,
+                                     input logic [1:0] line, input logic [1:0] depth);
+    logic [1:0] along;
+    along = p_side ? 2'd3 - depth : depth;
+    return vertical ? {line, along} : {along, line};
+  endfunction
+
+  logic [LINES-1:0][3:0][7:0] line_p;
+  logic [LINES-1:0][3:0][7:0] line_q;
+  logic [LINES-1:0][4:0]      line_tc0;
+  logic [LINES-1:0][2:0][7:0] out_p;
+  logic [LINES-1:0][2:0][7:0] out_q;
+  logic [LINES-1:0]           out_filtered;
+
+  always_comb begin
+    logic [1:0] line;
+    for (int k = 0; k < LINES; k++) begin
+      line = 2'(int'(rs_g) * LINES + k);
+      for (int d = 0; d < 4; d++) begin
+        line_p[k][d] = rs_p[pos(rs_vertical, 1'b1, line, 2'(d))];
+        line_q[k][d] = rs_q[pos(rs_vertical, 1'b0, line, 2'(d))];
+      end
+      line_tc0[k] = (rs_bs[k] == 3'd0 || rs_bs[k] == 3'd4) ? 5'd0 : rs_tc0[rs_bs[k][1:0]-2'd1];
+    end
+  end
+
+  for (genvar k = 0; k < LINES; k++) begin : g_line
+    ids_dbf_line u_line (
+        .clk     (clk),
+        .p       (line_p[k]),
+        .q       (line_q[k]),
+        .bs      (rs_bs[k]),
+        .chroma  (rs_chroma),
+        .alpha   (rs_alpha),
+        .beta    (rs_beta),
+        .tc0     (line_tc0[k]),
+        .p_out   (out_p[k]),
+        .q_out   (out_q[k]),
+        .filtered(out_filtered[k])
+    );
+  end
+
+  logic                    f1_valid;
+  logic [   OP_W-1:0]      f1_n;
+  logic [GROUP_W-1:0]      f1_g;
+  logic                    f1_vertical;
+  logic                    f1_chroma;
+  logic [        1:0]      f1_p_src;
+  logic                    f1_p_mb;
+  logic [        3:0][6:0] f1_p_ptr;
+  logic [        3:0][6:0] f1_q_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) f1_valid <= 1'b0;
+    else f1_valid <= rs_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rs_valid) begin
+      f1_n        <= rs_n;
+      f1_g        <= rs_g;
+      f1_vertical <= rs_vertical;
+      f1_chroma   <= rs_chroma;
+      f1_p_src    <= rs_p_src;
+      f1_p_mb     <= rs_p_mb;
+      f1_p_ptr    <= rs_p_ptr;
+      f1_q_ptr    <= rs_q_ptr;
+    end
+  end
+
+  // Write-back of the changed samples; chroma changes p0 and q0 only
+  always_comb begin
+    logic [1:0] line;
+    logic [3:0] at;
+    wb_valid  = f1_valid;
+    wb_p_src  = f1_p_src;
+    wb_p_mb   = f1_p_mb;
+    wb_p_ptr  = f1_p_ptr;
+    wb_q_ptr  = f1_q_ptr;
+    wb_p_data = '0;
+    wb_q_data = '0;
+    wb_p_mask = '0;
+    wb_q_mask = '0;
+    for (int k = 0; k < LINES; k++) begin
+      line = 2'(int'(f1_g) * LINES + k);
+      for (int d = 0; d < 3; d++) begin
+        if (d == 0 || !f1_chroma) begin
+          at = pos(f1_vertical, 1'b1, line, 2'(d));
+          wb_p_data[at[3:2]][at[1:0]] = out_p[k][d];
+          wb_p_mask[at[3:2]][at[1:0]] = out_filtered[k];
+          at = pos(f1_vertical, 1'b0, line, 2'(d));
+          wb_q_data[at[3:2]][at[1:0]] = out_q[k][d];
+          wb_q_mask[at[3:2]][at[1:0]] = out_filtered[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_mb) begin
+      left_done <= 1'b0;
+      top_done  <= 1'b0;
+      ops_done  <= 1'b0;
+    end else if (f1_valid && f1_g == GROUP_W'(GROUPS - 1)) begin
+      if (f1_n == OP_LEFT_LAST) left_done <= 1'b1;
+      if (f1_n == op_t_last) top_done <= 1'b1;
+      if (f1_n == OP_LAST) ops_done <= 1'b1;
+    end
+  end
+endmodule

@@ -6,6 +6,7 @@ rtl/cabac/ids_cabac_init_rom.sv
 rtl/cabac/ids_cabac_init.sv
 rtl/cabac/ids_cabac_ctx.sv
 rtl/cabac/ids_cabac_mbrec.sv
+rtl/cabac/ids_cabac_mbctx.sv
 rtl/cabac/ids_cabac_mb.sv
 rtl/cabac/ids_cabac_resid.sv
 rtl/cabac/ids_cabac_coef.sv

@@ -214,4 +214,49 @@ package ids_cabac_mb_pkg;
     return n;
   endfunction
 
+  // ==========================================================================
+  // Sequencer steps shared by the request look-ahead
+  // ==========================================================================
+  function automatic mstate_t goto(input mphase_e phase);
+    mstate_t n;
+    n       = '0;
+    n.phase = phase;
+    return n;
+  endfunction
+
+  function automatic mstate_t ipred_next(input logic [3:0] from, input logic transform_8x8);
+    mstate_t    n;
+    logic [4:0] blk;
+    blk = {1'b0, from} + (transform_8x8 ? 5'd4 : 5'd1);
+    if (blk[4]) return goto(M_CHR0);
+    n     = goto(M_IPF);
+    n.blk = blk[3:0];
+    return n;
+  endfunction
+
+  function automatic logic ipred_phase(input mphase_e phase);
+    return (phase == M_IPF) || (phase == M_IPR);
+  endfunction
+
+  function automatic mstate_t step_ipred(input mstate_t s, input logic b,
+                                         input logic transform_8x8);
+    mstate_t n;
+    n = s;
+    if (s.phase == M_IPF) begin
+      if (b) n = ipred_next(s.blk, transform_8x8);
+      else begin
+        n.phase = M_IPR;
+        n.cnt   = '0;
+        n.val   = '0;
+      end
+    end else if (s.phase == M_IPR) begin
+      if (s.cnt == 6'd2) n = ipred_next(s.blk, transform_8x8);
+      else begin
+        n.val[4'(s.cnt[1:0])] = b;
+        n.cnt                 = s.cnt + 6'd1;
+      end
+    end
+    return n;
+  endfunction
+
 endpackage

@@ -387,6 +387,9 @@ module ids_dbf
   // ==========================================================================
   // Edge ops
   // ==========================================================================
+  // The first op decodes three cycles after the stream starts, so op n reads
+  // blocks up to stream position n + 1, which a parity-grouped left-edge op
+  // of a frame macroblock beside a field pair needs.
   ids_dbf_edge #(
       .LINES(LINES)
   ) u_edge (

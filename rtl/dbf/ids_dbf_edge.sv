@@ -84,9 +84,6 @@ module ids_dbf_edge
   assign two_pass = !cur_field && !cur_bottom && above_field;
   assign op_t_last = two_pass ? 6'd51 : 6'd47;
 
-  // The first op decodes three cycles after the stream starts, so op n reads
-  // blocks up to stream position n + 1, which a parity-grouped left-edge op
-  // of a frame macroblock beside a field pair needs.
   assign issue = run && !ops_issued;
 
   always_ff @(posedge clk) begin

@@ -827,13 +827,18 @@ An intra prediction mode may read neighbouring samples that the standard marks
 as not available for intra prediction (clauses 8.3.1.2, 8.3.2.2, 8.3.3 and
 8.3.4), which only a stream that breaks the standard can do. Under constrained
 intra prediction this happens, for example, beside an MBAFF pair of one intra and
-one inter macroblock. Such a macroblock is decoded with the value 128 in place of
+one inter macroblock, and in a damaged slice whose first_mb_in_slice was changed,
+where the modes were chosen for other neighbours. Such a macroblock is decoded with the value 128 in place of
 every sample of a neighbouring edge that is not wholly available, and it is not
 flagged. The edges are the left column, the top row and the top-left sample of
 the block, and for Intra 16x16 and chroma of the macroblock, where each half of
 the chroma left column counts as an edge of its own. Unavailable top-right
 samples are replaced as the standard gives, by the last top sample. The 8x8
-reference filter (clause 8.3.2.2.1) leaves an unavailable edge at 128.
+reference filter (clause 8.3.2.2.1) leaves an unavailable edge at 128. For an
+8x8 block the top-right samples count as part of the top row, so they are 128
+as well when the top row is not available, even if the macroblock above and to
+the right is. A 4x4 block without its top row still reads available top-right
+samples.
 
 Values pushed past the standard's ranges by corrupt but legal syntax are
 saturated and flagged as RANGE. An AXI error response is counted and flagged, and

@@ -91,9 +91,13 @@ module ids_ipr_gather
       left[j] = left_avail ? beside[4'({by, 2'b00})+4'(j)] : 8'd128;
     end
 
-    // Top-right substitution by the last top sample
+    // Top-right substitution by the last top sample. An 8x8 block without
+    // its top row is substituted as well, so its whole top line stays at
+    // 128 and the reference filter cannot carry top-right samples into it.
     for (int i = 4; i < 16; i++) begin
-      if (!right_avail && (size8 ? i >= 8 : i < 8)) top[i] = size8 ? top[7] : top[3];
+      if ((!right_avail || (size8 && !top_avail)) && (size8 ? i >= 8 : i < 8)) begin
+        top[i] = size8 ? top[7] : top[3];
+      end
     end
 
     if (by == 2'd0) begin

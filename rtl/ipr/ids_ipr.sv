@@ -305,8 +305,8 @@ module ids_ipr
   always_ff @(posedge clk) begin
     if (top_arrive) begin
       if (frame_bottom) begin
-        nb_top         <= row_buf;
-        nb_top_c       <= row_buf_c;
+        nb_top         <= cur.avail.b ? row_buf : {16{8'd128}};
+        nb_top_c       <= cur.avail.b ? row_buf_c : {16{8'd128}};
         nb_corner      <= cur.avail.d ? left_col[15] : 8'd128;
         nb_corner_c[0] <= cur.avail.d ? left_col_c[0][7] : 8'd128;
         nb_corner_c[1] <= cur.avail.d ? left_col_c[1][7] : 8'd128;

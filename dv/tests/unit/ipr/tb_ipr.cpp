@@ -1,6 +1,7 @@
 // ============================================================================
 // tb_ipr.cpp : ids_ipr unit test against a reconstruction model
 // ============================================================================
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -51,13 +52,17 @@ struct Frame {
 };
 
 std::mt19937 rng;
+std::mt19937 illegal_rng;  // own stream, so the other draws stay as they were
 
 // Mode coverage: [0] 4x4, [1] 8x8, [2] 16x16, [3] chroma
 long g_mode_hits[4][9] = {};
 long g_subst_hits      = 0;
 long g_mixed_hits      = 0;
+long g_illegal_hits    = 0;
+long g_right_only_hits = 0;
 int rnd(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng); }
 int rnd_range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+int rnd_illegal(int n) { return std::uniform_int_distribution<int>(0, n - 1)(illegal_rng); }
 int clip1(int v) { return v < 0 ? 0 : v > 255 ? 255 : v; }
 
 // Luma 4x4 block in the standard's order to position in samples
@@ -101,13 +106,17 @@ bool luma_avail(const Frame &f, const Mb &mb, int xn, int yn, int cur_blk, bool 
 // ============================================================================
 // Intra NxN prediction (clauses 8.3.1.2 and 8.3.2.2)
 // ============================================================================
+// A sample that is not available reads as 128, for the illegal modes that
+// a damaged stream can carry.
 struct Nbr {
-    int  top[16] = {};   // p[x, -1]
-    int  left[8] = {};   // p[-1, y]
-    int  corner  = 0;    // p[-1, -1]
+    int  top[16] = {128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 128};
+    int  left[8] = {128, 128, 128, 128, 128, 128, 128, 128};
+    int  corner  = 128;
     bool top_ok = false, right_ok = false, left_ok = false, corner_ok = false;
 };
 
+// An 8x8 block without its top row keeps its whole top line, top-right
+// included, at 128.
 void filter8(Nbr &p) {
     Nbr f = p;
     if (p.top_ok) {
@@ -115,6 +124,8 @@ void filter8(Nbr &p) {
                                : (3 * p.top[0] + p.top[1] + 2) >> 2;
         for (int x = 1; x < 15; ++x) f.top[x] = (p.top[x - 1] + 2 * p.top[x] + p.top[x + 1] + 2) >> 2;
         f.top[15] = (p.top[14] + 3 * p.top[15] + 2) >> 2;
+    } else {
+        std::fill(f.top, f.top + 16, 128);
     }
     if (p.corner_ok) {
         if (!p.top_ok || !p.left_ok) {
@@ -477,6 +488,15 @@ void make_mb(Frame &f, Mb &mb, int x, int y, int addr, bool field = false, bool 
                 for (int m = 0; m < 9; ++m)
                     if (nxn_legal(p, m)) ok.push_back(m);
                 mb.modes[base] = ok[rnd(int(ok.size()))];
+                // Without the top row, an 8x8 block must not filter the
+                // top-right samples into p[7, -1], which these modes read
+                static const int kLastTopModes[5] = {0, 3, 4, 5, 7};
+                bool right_only = size8 && !p.top_ok && p.right_ok;
+                if (rnd_illegal(8) == 0) mb.modes[base] = rnd_illegal(9);
+                if (right_only) mb.modes[base] = kLastTopModes[rnd_illegal(5)];
+                bool illegal = !nxn_legal(p, mb.modes[base]);
+                g_illegal_hits += illegal;
+                g_right_only_hits += illegal && right_only;
             }
             pred_nxn(p, size8 ? 8 : 4, mb.modes[base], full);
             if (!size8 || (blk & 3) == 0) {
@@ -951,6 +971,7 @@ int main(int argc, char **argv) {
         if (!std::strncmp(argv[k], "+constrained=", 13)) constrained = std::atoi(argv[k] + 13);
     }
     rng.seed(small ? 0x1b5 : 0x2a7);
+    illegal_rng.seed(small ? 0x3c1 : 0x4d3);
     if (trace) return run_trace(ctx.get(), trace, width, height, constrained != 0);
     int max_w = small ? 16 : 256;
 
@@ -1000,7 +1021,10 @@ int main(int argc, char **argv) {
         std::printf("\n");
     }
     std::printf("top-right substitutions: %ld, intra beside a mixed MBAFF pair: %ld\n", g_subst_hits, g_mixed_hits);
+    std::printf("illegal NxN modes: %ld, of them 8x8 with top-right but no top: %ld\n", g_illegal_hits,
+                g_right_only_hits);
     if (g_mixed_hits == 0) ++missing;
+    if (g_right_only_hits == 0) ++missing;
     if (missing) std::printf("ERROR: %d prediction modes or neighbour cases never drawn\n", missing);
 
     Bench bench(ctx.get());

@@ -808,7 +808,9 @@ macroblock or the end of the picture, are concealed. A macroblock completed
 before the error is kept. Under CAVLC a slice ends early when an mb_skip_run or
 a macroblock reads the rbsp_stop_one_bit or a later bit, whatever those bits
 decode to. Under CABAC it ends early when the arithmetic decoder reads past the
-end of the NAL unit.
+end of the NAL unit. An mb_skip_run that reaches past the last macroblock of the
+picture, whatever its length, skips the macroblocks up to the end of the picture,
+which are kept, and the slice is flagged as MB_COUNT.
 
 A slice whose first_mb_in_slice is not beyond the last decoded macroblock, or
 lies outside the picture, is dropped and flagged as SLICE_DROP. A repeated slice

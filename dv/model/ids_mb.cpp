@@ -245,14 +245,16 @@ void Decoder::decode_slice_data(BitReader &r) {
     bool more = true;
     while (more) {
         if (sh_.type() != 2 && !pps.cabac) {
-            int run = int(r.ue());
-            if (past_slice_data(r, false) || run > num_mbs_) {
+            // A run past the picture skips up to its end and then fails as
+            // a macroblock count overrun, however long it is
+            uint32_t run = r.ue();
+            if (past_slice_data(r, false)) {
                 err_flag = kErrTruncated;
                 error    = true;
                 break;
             }
             prev_skipped = run > 0;
-            for (int i = 0; i < run && !error; ++i) {
+            for (uint32_t i = 0; i < run && !error; ++i) {
                 if (addr >= num_mbs_) {
                     err_flag = kErrMbOverrun;
                     error    = true;

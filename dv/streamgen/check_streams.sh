@@ -80,10 +80,11 @@ cases=(
 # data, truncation, dropped and repeated slices, a wrong first_mb_in_slice and
 # a slice running past the picture, in pictures 1 and later. The seeds are
 # chosen so that each entropy mode gets every kind, and flips and truncation
-# in I, P and B slices.
+# in I, P and B slices. In CAVLC seed 46 a flip in a B slice turns an
+# mb_skip_run into one that runs past the picture.
 D_CAVLC="-coder 0 -qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0"
 D_CABAC="-coder 1 -qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0"
-for seed in 10 15 29 32; do
+for seed in 10 15 29 32 46; do
   cases+=("damage_cavlc_$seed|err|testsrc2=size=128x96|9|$D_CAVLC|damage:$seed:all|")
 done
 for seed in 15 16 34 37; do

@@ -679,15 +679,16 @@ also runs every check of section 3.
        concealed. Against the model, status record included
      - full
      - R6
-   * - ``dmg-cavlc-10`` to ``dmg-cavlc-32``, ``dmg-cabac-15`` to
-       ``dmg-cabac-37`` (8 tests), ``dmg-cabac-flip``, ``dmg-cabac-trunc``
+   * - ``dmg-cavlc-10`` to ``dmg-cavlc-46``, ``dmg-cabac-15`` to
+       ``dmg-cabac-37`` (9 tests), ``dmg-cabac-flip``, ``dmg-cabac-trunc``
      - x264 IBBP streams of 128x96 with three slices per picture and an IDR
        every four pictures, damaged by ``ids_streamgen damage SEED`` in
        pictures 1 and later: bit flips in slice data, truncation at a random
        byte, a dropped or repeated slice, a wrong first_mb_in_slice and a
        slice moved so that it runs past the picture. The seeds give each
        entropy mode every kind, and flips and truncation in I, P and B
-       slices. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` apply one kind
+       slices. In ``dmg-cavlc-46`` a flip gives an mb_skip_run that runs
+       far past the picture. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` apply one kind
        only, to the last slices of B, P and I pictures. Frames against the
        model, status records and error counters against the model's
        picture status, both builds
@@ -1018,14 +1019,6 @@ Each line gives the reason.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - ``dmg-cabac-16``
-     - Fails in picture 8, an I picture in which the model conceals six
-       macroblocks after a damaged slice: macroblocks 33 and 41 differ from the
-       golden decode in two luma samples at the right edge of macroblock
-       column 1, on the boundary between macroblock rows 4 and 5 (Y (31, 79)
-       expected 128, read 127; Y (31, 80) expected 128, read 125). The
-       concealment or the deblocking beside a concealed macroblock is the
-       suspect. Not yet analysed.
    * - ``dmg-cabac-flip``
      - Reports one concealed macroblock more than the model in picture 2
        (CONCEALED 4 against 3), its only error in the nine pictures. Not yet
@@ -1046,8 +1039,9 @@ Each line gives the reason.
        sets. The block decodes it as the interface specification gives
        (section 10.2), with 128 in place of the unavailable samples and no
        error flag, and the model does the same. ``test-ipr`` runs one such
-       stream (``mbaff_constrained_left``) against the model. Neither the
-       block nor the model detects the violation.
+       stream (``mbaff_constrained_left``) against the model. Its random
+       pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
+       for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - Coverage figures
      - ``make coverage`` has not finished a run. The figures of section 10
        come from a part of its top-level runs only, and several units are

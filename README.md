@@ -73,8 +73,8 @@ says otherwise.
 
 Not done yet: timing closure (the CAVLC decoder's loop to the bit window
 misses 3.0 ns, and the whole design has not been timed on this revision),
-CAVLC at about one coefficient per cycle, and two damaged-stream cases that
-still differ from the reference model. The full list is in
+CAVLC at about one coefficient per cycle, and one damaged-stream case that
+still differs from the reference model. The full list is in
 `doc/verification.rst`, section 8.
 
 ## Measured results

@@ -344,7 +344,8 @@ Each run reports the measurements listed below.
    * - reference bytes per inter macroblock
      - read beats on IDs 0x20 to 0x3F in P and B pictures times 16, divided
        by the inter macroblocks that ffmpeg's ``-debug mb_type`` log shows in
-       those pictures
+       those pictures, written by a single-threaded decode because a threaded
+       one may print a frame's map before the frame is decoded
    * - read occupancy
      - outstanding reads, mean over all cycles and peak
    * - spill bytes per macroblock
@@ -1013,15 +1014,6 @@ Each line gives the reason.
        ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the ``sg-mbaff``
        rows, which were not reached. The other small build MBAFF rows were
        not run at these seeds.
-   * - Inter macroblock count of the reference-read figure
-     - The harness counts inter macroblocks in ffmpeg's ``-debug mb_type``
-       log, which ``run_top.sh`` writes with ffmpeg's default frame threads.
-       A frame's map is then sometimes printed before the frame is decoded,
-       with every macroblock shown as ``>?`` and counted as inter. Two runs
-       of ``mbaff-cabac-spatial`` on one build gave 822.5 and 821.6
-       reference bytes per inter macroblock at equal cycle counts. Cycles
-       and frames are not affected. Writing the log from a single-threaded
-       decode (``-threads 1``) is the likely fix and has not been tried.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

@@ -56,7 +56,7 @@ run_one() {
       return
     fi
     # Rows that share a stream run in parallel, so the log is renamed into place
-    ffmpeg -nostdin -hide_banner -debug mb_type -i "$stream" -f null - 2> "$types.$name.tmp"
+    ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$stream" -f null - 2> "$types.$name.tmp"
     mv -f "$types.$name.tmp" "$types"
   fi
   set -- "${@//@STREAMGEN@/$sgstreams}"
@@ -71,7 +71,7 @@ run_one() {
         -pix_fmt yuv420p -c:v libx264 "${x264_args[@]}" -f h264 "$stream.tmp" &&
       ffmpeg -nostdin -hide_banner -loglevel error -y -i "$stream.tmp" -fps_mode passthrough \
         -f rawvideo -pix_fmt yuv420p "$golden" &&
-      ffmpeg -nostdin -hide_banner -debug mb_type -i "$stream.tmp" -f null - 2> "$types.tmp" &&
+      ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$stream.tmp" -f null - 2> "$types.tmp" &&
       mv "$stream.tmp" "$stream" && mv "$types.tmp" "$types"
     fi
   ) 9> "$streams/$key.lock"

@@ -72,9 +72,8 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: timing closure (the CAVLC decoder's loop to the bit window
-misses 3.0 ns, and the whole design has not been timed on this revision),
-CAVLC at about one coefficient per cycle, and one damaged-stream case that
-still differs from the reference model. The full list is in
+misses 3.0 ns, and the whole design has not been timed on this revision) and
+CAVLC at about one coefficient per cycle. The full list is in
 `doc/verification.rst`, section 8.
 
 ## Measured results

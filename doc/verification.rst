@@ -167,12 +167,13 @@ reported must read zero, and every other one at least the number of pictures
 that reported it, because the specification counts one event per report of
 each unit.
 
-Beyond the seeds in the test list, the damage generator was run once on this
-revision over the x264 CABAC source of the ``dmg-cabac`` rows with seeds 40 to
-51 (every kind), 2 to 5 (flips only) and 2 to 5 (truncation only), and over the
-MBAFF source of the ``dmg-mbaff`` rows with seeds 60 to 67. Each of the 28
-streams ran in both builds with ``--model-status``, and all 56 runs passed. The
-sweep is not part of ``make test``.
+Beyond the seeds in the test list, the damage generator was run once over the
+x264 CABAC source of the ``dmg-cabac`` rows with seeds 40 to 51 (every kind), 2
+to 5 (flips only) and 2 to 5 (truncation only), and over the MBAFF source of the
+``dmg-mbaff`` rows with seeds 60 to 67. Each of the 28 streams ran in both
+builds with ``--model-status``, and all 56 runs passed. That run predates the
+intra prediction changes for unavailable neighbours, and the sweep is not part
+of ``make test``.
 
 At the end of a run PIC_COUNT, MB_COUNT and every ERR_COUNT are compared with
 the testbench's counts, STATUS must read idle and empty, QUEUE_HEAD must equal

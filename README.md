@@ -102,14 +102,13 @@ measured alone.
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (earlier revision, before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 
-The top-level row below was measured on this revision with `dv/tests/run_top.sh`, the
-runner of `make test-top-all`, the default set in one run and the other rows one
-at a time. The other rows were run by `make test` on an earlier revision.
+The top-level row below was run on this revision by `make test-top-all`. The
+other rows were run by `make test` on an earlier revision.
 
 | Set | Result | Make target |
 |---|---|---|
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams, and the top-level sets as one target | 17 of 17 targets pass | `make test` |
-| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 155 passed, 0 failed, 1 expected failure (`dmg-cabac-16`), 47 of 47 cover points | `make test-top-all` |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 157 passed, 0 failed, no expected failures, 47 of 47 cover points | `make test-top-all` |
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 28 killed, 2 waived as equivalent (M13, M15), 0 failed; M35 and M36 of a later draw killed when run alone (`dv/mutants/run.sh M35 M36`) | `make mutants` |
 

@@ -4,6 +4,7 @@
 
 SYN_DIR       := $(BUILD)/syn
 SYN_ALL_UNITS := cmd bsr cavlc cabac mbp itq ref mci ipr dbf axi ent_mux
+SYN_UNITS     ?= $(SYN_ALL_UNITS)
 SYN_COMMON    := $(abspath $(shell grep -v -e '^-f' -e '^rtl/top/' $(RTL_F)))
 SYN_SDC       := $(abspath syn/orfs/constraints.sdc)
 # The flow's yosys rule has two targets and no grouping, so a parallel make
@@ -26,6 +27,7 @@ define syn_unit
 $(SYN_DIR)/$(1)/$(2)/status: syn-force
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/status $$(@D)/figures.txt $$(@D)/macros.txt $$(@D)/paths*.txt
+	@git describe --always --dirty > $$(@D)/revision
 	@echo "synth: $(1) build, ids_$(2)"
 	@cd $$(@D) && TMPDIR=/tmp IDS_SYN_DIR=$(abspath syn/orfs) \
 	  DESIGN_NAME=ids_$(2) VERILOG_FILES="$(call syn_files,$(2))" \
@@ -49,11 +51,14 @@ $(foreach b,$(BUILDS),$(foreach u,$(SYN_ALL_UNITS),\
 # ----------------------------------------------------------------------------
 # Whole design from the unit netlists
 # ----------------------------------------------------------------------------
-# A unit without a netlist stays a blackbox, which the summary reports.
+# Only the units of SYN_UNITS are synthesized again. The others keep the
+# netlists of their last run, and a unit without a netlist stays a blackbox,
+# which the summary reports.
 define syn_top
-$(SYN_DIR)/$(1)/top/status: $(foreach u,$(SYN_ALL_UNITS),$(SYN_DIR)/$(1)/$(u)/status)
+$(SYN_DIR)/$(1)/top/status: syn-force $(foreach u,$(SYN_UNITS),$(SYN_DIR)/$(1)/$(u)/status)
 	@mkdir -p $$(@D)
 	@rm -f $$(@D)/status $$(@D)/figures.txt $$(@D)/macros.txt $$(@D)/paths*.txt
+	@git describe --always --dirty > $$(@D)/revision
 	@echo "synth: $(1) build, ids_top over the unit netlists"
 	@libs=$$$$(cd $$(@D) && $(SYN_ORFS) IDS_SYN_DIR=$(abspath syn/orfs) \
 	  DESIGN_NAME=ids_top VERILOG_FILES=$(abspath $(RTL_F)) \
@@ -78,8 +83,7 @@ endef
 
 $(foreach b,$(BUILDS),$(eval $(call syn_top,$(b))))
 
-SYN_STATUS := $(foreach b,$(BUILDS),$(foreach u,$(SYN_ALL_UNITS) top,\
-                $(SYN_DIR)/$(b)/$(u)/status))
+SYN_STATUS := $(foreach b,$(BUILDS),$(SYN_DIR)/$(b)/top/status)
 
 # ----------------------------------------------------------------------------
 # Summary

@@ -24,6 +24,13 @@ with the unit netlists, so the paths between units are timed as well. A unit
 without a netlist stays a blackbox in that run, which is then reported as
 incomplete and fails ``make synth``.
 
+A run can be limited to some units and one build, for example
+``make synth SYN_UNITS="axi mbp" BUILDS=small``. Only the units named are
+synthesized again, and the whole design is timed over their new netlists and
+the netlists that the other units left in the build folder. Every run records
+the source revision (``git describe``) beside its figures, and the summary
+lists it for each unit, so figures of an older revision can be told apart.
+
 The constraints are listed below. They apply to the ports of each unit in the
 unit runs and to the ports of ``ids_top`` in the whole-design run.
 
@@ -212,10 +219,12 @@ others run outside the per-landing checks.
 =========================  ======================================================
 Target                     Function
 =========================  ======================================================
-``make synth``             synthesis of every unit of both builds, OpenSTA of each
-                           unit and of the whole design, summary in
-                           ``build/syn/summary.txt``, nonzero exit on a failed
-                           unit, an incomplete whole-design run or a negative
+``make synth``             synthesis of the units of ``SYN_UNITS`` (default
+                           all) in the builds of ``BUILDS`` (default both),
+                           OpenSTA of each unit and of the whole design, summary
+                           in ``build/syn/summary.txt``, nonzero exit on a
+                           failed or missing unit, an incomplete whole-design
+                           run, a report line it cannot parse or a negative
                            setup slack
 ``make lint-macros``       Verilator and slang on both builds with the macro
                            composition and models
@@ -227,7 +236,9 @@ Target                     Function
 
 Each unit is built in ``build/syn/<build>/<unit>``, where ``paths_full.txt``
 holds the five worst paths in full. ``JOBS`` sets how many units are
-synthesized at once.
+synthesized at once. The summary gives cells, flip-flops, areas, macros, WNS,
+TNS and failing endpoints per unit, the three worst paths of each unit run and
+the twenty worst of the whole design.
 
 6. Limitations
 ==============

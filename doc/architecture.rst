@@ -678,9 +678,8 @@ returns the old word.
 
 The arrays of both builds are listed below. Count is the number of instances of
 the same shape, Bits the size of one instance and Macros the macro total of all
-of them. The counts follow from the wrapper's rule. In the large build the
-synthesized ``ids_mbp``, ``ids_itq``, ``ids_ref`` and ``ids_ipr`` hold
-exactly these macros (``make synth``).
+of them. The counts follow from the wrapper's rule. In both builds the
+synthesized units hold exactly these macros (``make synth``).
 
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
 Build  Unit     Instance                                       Count  Depth  Width  Bits     Macro               Macros

@@ -105,110 +105,92 @@ harnesses built with it.
 3. Results
 ==========
 
-The figures below come from the unit runs and the whole-design run of
+The figures below come from the unit runs and the whole-design runs of
 ``make synth``. Cell counts and areas exclude the macros, which are counted
 separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
-unit. ``ids_cavlc`` and ``ids_dbf`` were synthesized before the CAVLC residual
-pipeline and the restructured deblocking filter, so their figures and the
-whole-design figures predate those changes.
+unit. The ``ids_cabac`` and ``ids_dbf`` figures were taken before the
+macroblock-layer context selection moved into ``ids_cabac_mbctx`` and the edge
+filter pipeline into ``ids_dbf_edge``. Every other unit was synthesized from
+the RTL as it stands.
 
-The large build is listed below. ``ids_axi`` has no netlist (section 4), so it
-is a blackbox in the whole-design run, and its own paths and those through it
-are not timed.
+The large build is listed below. The ``ids_mci`` run had not finished, so the
+large build's whole design has not been timed on this revision.
 
-===========  ============  =======  =========  ======  ==========  ====  =======  =========
-Unit         Cells         Flops    Cell area  Macros  Macro area  WNS   TNS      Failing
-                                    (um2)              (um2)       (ps)  (ps)     endpoints
-===========  ============  =======  =========  ======  ==========  ====  =======  =========
-ids_cmd      62,516        13,231   9,401      0       0           1647  0        0
-ids_bsr      71,374        10,371   9,497      0       0           1236  0        0
-ids_cavlc    27,480        4,007    3,708      0       0           -642  -199687  1930
-ids_cabac    112,431       10,640   13,293     0       0           124   0        0
-ids_mbp      183,942       24,696   23,566     36      9,815       650   0        0
-ids_itq      171,516       11,181   19,693     4       1,101       1106  0        0
-ids_ref      213,746       22,671   26,817     33      9,081       692   0        0
-ids_mci      253,785       26,820   32,024     0       0           1302  0        0
-ids_ipr      58,185        5,624    7,191      16      4,403       1292  0        0
-ids_dbf      97,627        12,754   12,596     36      9,815       1084  0        0
-ids_axi      synth-failed
-ids_ent_mux  7,253         0        668        0       0           1566  0        0
-ids_top      1,259,855     141,995  158,454    125     34,215      -192  -24049   148
-===========  ============  =======  =========  ======  ==========  ====  =======  =========
+===========  ============  =========  =========  ======  ==========  ======  ======  =========
+Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS     Failing
+                                      (um2)              (um2)       (ps)    (ps)    endpoints
+===========  ============  =========  =========  ======  ==========  ======  ======  =========
+ids_cmd      58,216        13,247     9,142      0       0           1612.1  0       0
+ids_bsr      70,865        10,371     9,464      0       0           1264.7  0       0
+ids_cavlc    31,447        4,445      4,153      0       0           -73.3   -407.0  7
+ids_cabac    113,364       10,641     13,325     0       0           125.6   0       0
+ids_mbp      186,154       24,705     23,835     36      9,815       588.8   0       0
+ids_itq      171,516       11,181     19,693     4       1,101       1106.0  0       0
+ids_ref      213,746       22,671     26,817     33      9,081       692.1   0       0
+ids_mci      not finished
+ids_ipr      58,576        5,620      7,219      16      4,403       1279.8  0       0
+ids_dbf      287,379       22,016     32,480     70      19,171      520.5   0       0
+ids_axi      75,503        12,163     10,001     6       1,651       261.7   0       0
+ids_ent_mux  7,253         0          668        0       0           1565.6  0       0
+ids_top      not timed
+===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
-The small build is listed below. Its unit runs were not all complete, so its
-whole design has not been timed. A unit marked "not run" has no figures.
+The small build is listed below.
 
-===========  =======  ======  =========  ======  ==========  ====  =======  =========
-Unit         Cells    Flops   Cell area  Macros  Macro area  WNS   TNS      Failing
-                              (um2)              (um2)       (ps)  (ps)     endpoints
-===========  =======  ======  =========  ======  ==========  ====  =======  =========
-ids_cmd      60,567   13,231  9,236      0       0           1630  0        0
-ids_bsr      71,374   10,371  9,497      0       0           1236  0        0
-ids_cavlc    27,480   4,007   3,708      0       0           -642  -199687  1930
-ids_cabac    92,004   10,092  11,118     0       0           460   0        0
-ids_mbp      not run
-ids_itq      126,098  10,931  15,038     4       1,101       1030  0        0
-ids_ref      464,356  78,041  63,237     0       0           1366  0        0
-ids_mci      160,649  24,070  21,514     0       0           1313  0        0
-ids_ipr      not run
-ids_dbf      not run
-ids_axi      not run
-ids_ent_mux  7,253    0       668        0       0           1566  0        0
-ids_top      not run
-===========  =======  ======  =========  ======  ==========  ====  =======  =========
+===========  ============  =========  =========  ======  ==========  ======  ======  =========
+Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS     Failing
+                                      (um2)              (um2)       (ps)    (ps)    endpoints
+===========  ============  =========  =========  ======  ==========  ======  ======  =========
+ids_cmd      58,862        13,247     9,223      0       0           1654.8  0       0
+ids_bsr      70,865        10,371     9,464      0       0           1264.7  0       0
+ids_cavlc    31,447        4,445      4,153      0       0           -73.3   -407.0  7
+ids_cabac    92,113        10,111     11,118     0       0           541.4   0       0
+ids_mbp      214,209       29,928     27,731     24      1,978       680.9   0       0
+ids_itq      126,098       10,931     15,038     4       1,101       1030.5  0       0
+ids_ref      464,356       78,041     63,237     0       0           1365.9  0       0
+ids_mci      160,649       24,070     21,514     0       0           1313.2  0       0
+ids_ipr      71,517        8,236      9,074      12      989         1232.1  0       0
+ids_dbf      308,229       26,057     35,292     49      4,332       405.9   0       0
+ids_axi      75,276        12,137     9,986      6       1,651       277.6   0       0
+ids_ent_mux  7,253         0          668        0       0           1565.6  0       0
+ids_top      1,680,874     227,574    216,498    95      10,051      342.1   0       0
+===========  ============  =========  =========  ======  ==========  ======  ======  =========
+
+The small build's ``ids_ref`` holds its 8 KB cache in flip-flops, because each
+of its sixteen data banks is 4,096 bits and stays below the macro threshold of
+the RAM wrappers. It is the largest unit of the small build for that reason.
 
 4. Failing paths
 ================
 
-Every path with negative slack in the large build's whole-design run lies on
-the loop from the CAVLC decoder back to the bit window of ``ids_bsr``. The 148
-failing endpoints are the window registers (``buffer_q``, ``fill_q``,
-``dist_q``, ``byte_phase``). The worst paths by start unit are listed below,
-with the number of cells on the path.
+In both builds the only unit run with negative slack is ``ids_cavlc``. Its seven
+failing endpoints are the ports ``bits.advance_len`` and ``bits.advance``,
+reached from ``bits.window`` through the CAVLC residual pipeline, and the worst
+misses by 73.3 ps. The unit run gives each of these ports 600 ps outside the
+unit, on both sides, so the path is a failure of the port budget. The same loop
+runs from the bit window register of ``ids_bsr`` through ``ids_cavlc`` and
+``ids_ent_mux`` back to the bit window, and in the small build's whole design
+this is the worst path, with 342.1 ps of slack and 51 of its cells in
+``ids_cavlc``. The large build has the same ``ids_cavlc`` and ``ids_bsr``, but
+its whole design has not been timed on this revision.
 
-=====================================  ================================  ==========  =====
-Startpoint                             Endpoint                          Slack (ps)  Cells
-=====================================  ================================  ==========  =====
-``u_cavlc/u_mb.u_blkseq.phase[0]``     ``u_bsr/u_window.buffer_q[126]``  -192.3      95
-``u_bsr/u_window.buffer_q[65]``        ``u_bsr/u_window.buffer_q[126]``  -154.5      92
-``u_cabac/u_engine.rsp_two``           ``u_bsr/u_window.buffer_q[73]``   134.5       76
-=====================================  ================================  ==========  =====
+The CABAC loop is the closest path of the large build outside CAVLC. In the
+unit run of ``ids_cabac`` the path from the engine's result register
+(``u_engine.rsp_bin1``) to ``bits.advance`` has 125.6 ps of slack against the
+port budget. It is the first path to watch once wires are placed. In the small
+build, with one bin per cycle, the worst path of ``ids_cabac`` has 541.4 ps.
 
-On the worst path 77 cells lie in ``ids_cavlc``, whose output arrives after
-2.56 ns, 2 in ``ids_ent_mux`` and 16 in ``ids_bsr``. The second path starts at
-the bit window and passes ``ids_cavlc`` in the same way.
+The shift and saturation stage of ``ids_itq``, the tag compare and miss
+allocation of ``ids_ref``, the read arbitration of ``ids_axi`` and the token
+FIFO of ``ids_mbp`` are not among the worst paths of their unit runs, so the
+unit's WNS bounds their slack from below in both builds.
 
-In the unit run of ``ids_cavlc`` the same logic fails the port budgets by up to
-642.2 ps (``bits.window[1]`` to ``bits.advance_len[3]``, 75 cells), the worst
-path into a register by 281.3 ps (``bits.window[1]`` to
-``u_resid.place_level_q[167]``, 82 cells) and the worst path from a register to
-a port by 252.0 ps (``u_mb.u_blkseq.phase[0]`` to ``bits.advance_len[3]``, 79
-cells). The worst path between registers of the unit has 237.5 ps of slack. The
-fix belongs in ``ids_cavlc``, which must form the advance length in fewer
-levels or register it. A unit run of the CAVLC residual pipeline, which
-replaced that logic, misses the port budgets by 66.8 ps at 5 endpoints
-(``bits.window[59]`` to ``bits.advance_len[0]``). The whole design has not been
-timed with it.
-
-The CABAC loop passes with 134.5 ps in the whole design, 58 of its cells in
-``ids_cabac``. In the unit run of ``ids_cabac`` the same path, from the
-engine's result register to ``bits.advance``, has 124.1 ps of slack against
-the port budget. It is the first path to watch once wires are placed.
-
-In the large build no path in ``ids_cmd``, ``ids_itq``, ``ids_ref``,
-``ids_mci``, ``ids_ent_mux`` or the CABAC engine misses 3.0 ns, in the unit
-runs or in the whole design. In the small build the unit runs of the same
-units pass as well, and the ``ids_cavlc`` unit run fails as in the large
-build.
-
-``ids_axi`` does not synthesize. Its write-back submodule ``u_wb``
-(``ids_axi_wb``) receives the picture interface through the modport whose
-outputs ``axi_err``, ``idle`` and ``wb_done`` are driven by ``ids_axi`` itself.
-With the hierarchy kept, the flow finds the submodule output ``pic.axi_err``
-tied to constants and stops. The write-back submodule needs a modport without
-those outputs.
+``ids_axi`` now synthesizes with its hierarchy kept, in both builds, and meets
+3.0 ns with 261.7 ps (large) and 277.6 ps (small). Its worst paths run from the
+spill record sizes (``rec_beats``) to the burst address registers of the row
+spill engine, against the 600 ps input budget.
 
 5. Make targets
 ===============
@@ -249,5 +231,8 @@ The following are not done or not covered.
   Hold and the fast corner are checked by the layout flow only.
 * The whole-design run joins separately synthesized units, with no
   optimization across unit boundaries.
+* ``make synth`` fails while the ``ids_cavlc`` unit run misses its port
+  budget, even where the whole design meets 3.0 ns, because the summary counts
+  negative slack in every run.
 * No synthesized netlist has been simulated. ``syn/ids_ram_macros.v`` holds
   the macro models that a gate-level simulation needs.

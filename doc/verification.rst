@@ -964,22 +964,15 @@ Each line gives the reason.
        element still takes a cycle of its own, which dominates where blocks
        carry few coefficients.
    * - Timing closure
-     - ``make synth`` times the large build's whole design at 3.0 ns (slow
-       corner, before placement) with a worst slack of -192.3 ps. Its 148
-       failing endpoints all lie on the loop from ``ids_cavlc``
-       (``u_mb.u_blkseq.phase[0]``) through ``ids_ent_mux`` to the
-       ``ids_bsr`` bit window, and the ``ids_cavlc`` unit run misses its port
-       budgets by up to 642.2 ps. These figures predate the CAVLC residual
-       pipeline and the restructured ``ids_dbf``. A unit run of
-       ``ids_cavlc`` with the residual pipeline misses its port budget by
-       66.8 ps at five endpoints (``bits.window`` to ``bits.advance_len``);
-       the whole design has not been timed with it. ``ids_axi`` did not
-       synthesize with its hierarchy kept, because its write-back block took
-       a modport whose outputs ``ids_axi`` drives itself. The write-back block
-       now takes the picture context as plain inputs, but ``make synth`` has
-       not been run again since, so the paths of ``ids_axi`` are not timed. The small build has been
-       synthesized unit by unit in part only. Placement and routing have been
-       run for the CABAC arithmetic engine alone (``make synth-unit``).
+     - ``make synth`` fails. The ``ids_cavlc`` unit run of both builds misses
+       its port budget by 73.3 ps at seven endpoints (``bits.window`` to
+       ``bits.advance_len`` and ``bits.advance``). In the small build's whole
+       design the same CAVLC to bit window loop meets 3.0 ns with 342.1 ps and
+       no path fails. The large build's whole design has not been timed on
+       this revision, because its ``ids_mci`` run had not finished. The
+       ``ids_cabac`` and ``ids_dbf`` figures predate the split into
+       ``ids_cabac_mbctx`` and ``ids_dbf_edge``. Placement and routing have
+       been run for the CABAC arithmetic engine alone (``make synth-unit``).
    * - Review of later architecture changes
      - The row spill engine with its two-burst records, MBAFF deblocking
        and its write-back order, the CAVLC residual pipeline and the

@@ -115,8 +115,7 @@ macroblock-layer context selection moved into ``ids_cabac_mbctx`` and the edge
 filter pipeline into ``ids_dbf_edge``. Every other unit was synthesized from
 the RTL as it stands.
 
-The large build is listed below. The ``ids_mci`` run had not finished, so the
-large build's whole design has not been timed on this revision.
+The large build is listed below.
 
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS     Failing
@@ -129,12 +128,12 @@ ids_cabac    113,364       10,641     13,325     0       0           125.6   0  
 ids_mbp      186,154       24,705     23,835     36      9,815       588.8   0       0
 ids_itq      171,516       11,181     19,693     4       1,101       1106.0  0       0
 ids_ref      213,746       22,671     26,817     33      9,081       692.1   0       0
-ids_mci      not finished
+ids_mci      253,785       26,820     32,024     0       0           1302.4  0       0
 ids_ipr      58,576        5,620      7,219      16      4,403       1279.8  0       0
 ids_dbf      287,379       22,016     32,480     70      19,171      520.5   0       0
 ids_axi      75,503        12,163     10,001     6       1,651       261.7   0       0
 ids_ent_mux  7,253         0          668        0       0           1565.6  0       0
-ids_top      not timed
+ids_top      1,527,804     163,880    188,821    165     45,223      91.1    0       0
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
 The small build is listed below.
@@ -173,21 +172,24 @@ unit, on both sides, so the path is a failure of the port budget. The same loop
 runs from the bit window register of ``ids_bsr`` through ``ids_cavlc`` and
 ``ids_ent_mux`` back to the bit window, and in the small build's whole design
 this is the worst path, with 342.1 ps of slack and 51 of its cells in
-``ids_cavlc``. The large build has the same ``ids_cavlc`` and ``ids_bsr``, but
-its whole design has not been timed on this revision.
+``ids_cavlc``. In the large build's whole design the loop is not among the
+twenty worst paths.
 
-The CABAC loop is the closest path of the large build outside CAVLC. In the
-unit run of ``ids_cabac`` the path from the engine's result register
-(``u_engine.rsp_bin1``) to ``bits.advance`` has 125.6 ps of slack against the
-port budget. It is the first path to watch once wires are placed. In the small
-build, with one bin per cycle, the worst path of ``ids_cabac`` has 541.4 ps.
+The worst path of the large build's whole design is the CABAC loop, from the
+engine's result register (``u_engine.rsp_bin1``) through ``ids_ent_mux`` to the
+bit window of ``ids_bsr``, with 91.1 ps of slack and 61 of its 80 cells in
+``ids_cabac``. The twenty worst paths of the large build all take this loop.
+In the unit run of ``ids_cabac`` the same path ends at ``bits.advance`` with
+125.6 ps against the port budget. It is the first path to watch once wires are
+placed. In the small build, with one bin per cycle, the worst path of
+``ids_cabac`` has 541.4 ps.
 
 The shift and saturation stage of ``ids_itq``, the tag compare and miss
 allocation of ``ids_ref``, the read arbitration of ``ids_axi`` and the token
 FIFO of ``ids_mbp`` are not among the worst paths of their unit runs, so the
 unit's WNS bounds their slack from below in both builds.
 
-``ids_axi`` now synthesizes with its hierarchy kept, in both builds, and meets
+``ids_axi`` synthesizes with its hierarchy kept, in both builds, and meets
 3.0 ns with 261.7 ps (large) and 277.6 ps (small). Its worst paths run from the
 spill record sizes (``rec_beats``) to the burst address registers of the row
 spill engine, against the 600 ps input budget.

@@ -967,9 +967,9 @@ Each line gives the reason.
      - ``make synth`` fails. The ``ids_cavlc`` unit run of both builds misses
        its port budget by 73.3 ps at seven endpoints (``bits.window`` to
        ``bits.advance_len`` and ``bits.advance``). In the small build's whole
-       design the same CAVLC to bit window loop meets 3.0 ns with 342.1 ps and
-       no path fails. The large build's whole design has not been timed on
-       this revision, because its ``ids_mci`` run had not finished. The
+       design the same CAVLC to bit window loop meets 3.0 ns with 342.1 ps,
+       and the large build's whole design meets with 91.1 ps on the CABAC to
+       bit window loop, so no path of either whole design fails. The
        ``ids_cabac`` and ``ids_dbf`` figures predate the split into
        ``ids_cabac_mbctx`` and ``ids_dbf_edge``. Placement and routing have
        been run for the CABAC arithmetic engine alone (``make synth-unit``).

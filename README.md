@@ -101,8 +101,8 @@ measured alone.
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.19 / 1.31 / 1.62 / 1.91 | `make test-cavlc` |
 | Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +342.1 ps, worst path the CAVLC to bit window loop; 1,680,874 cells, 216,498 um2 of cells and 95 macros (10,051 um2) | `make synth` |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build | no negative slack | not timed on this revision, because the `ids_mci` run had not finished; every other unit run except `ids_cavlc` meets 3.0 ns (closest `ids_cabac`, +125.6 ps) | `make synth` |
-| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | `ids_cavlc` misses its port budget by 73.3 ps (7 endpoints, `bits.window` to `bits.advance_len`), every other finished unit run meets (large build `ids_mci` not finished) | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +91.1 ps, worst path the CABAC engine to bit window loop; 1,527,804 cells, 188,821 um2 of cells and 165 macros (45,223 um2) | `make synth` |
+| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | `ids_cavlc` misses its port budget by 73.3 ps (7 endpoints, `bits.window` to `bits.advance_len`), every other unit run meets | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 
 The sets below were run on this revision by `make test`.

@@ -22,11 +22,14 @@ syn-force:
 # One unit of one build
 # ----------------------------------------------------------------------------
 # A unit that fails to elaborate, synthesize or time leaves its status and log
-# behind instead of stopping the other units, so the summary lists it.
+# behind instead of stopping the other units, so the summary lists it. The
+# flow's own outputs are removed first, because the flow keeps any netlist
+# that is newer than the sources, such as one copied from another run.
 define syn_unit
 $(SYN_DIR)/$(1)/$(2)/status: syn-force
 	@mkdir -p $$(@D)
-	@rm -f $$(@D)/status $$(@D)/figures.txt $$(@D)/macros.txt $$(@D)/paths*.txt
+	@rm -rf $$(@D)/status $$(@D)/figures.txt $$(@D)/macros.txt $$(@D)/paths*.txt \
+	  $$(@D)/results $$(@D)/objects $$(@D)/logs $$(@D)/reports
 	@git describe --always --dirty > $$(@D)/revision
 	@echo "synth: $(1) build, ids_$(2)"
 	@cd $$(@D) && TMPDIR=/tmp IDS_SYN_DIR=$(abspath syn/orfs) \

@@ -20,7 +20,6 @@ bind ids_bsr ids_bsr_chk u_bsr_chk (
     .bits_window        (bits.window),
     .bits_avail         (bits.avail),
     .bits_advance       (bits.advance),
-    .bits_advance_len   (bits.advance_len),
     .bits_done          (bits.done),
     .bits_pic_end       (bits.pic_end),
     .tab_valid          (slice.tab_valid),

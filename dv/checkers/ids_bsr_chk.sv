@@ -22,7 +22,6 @@ module ids_bsr_chk
     input logic [      63:0] bits_window,
     input logic [       6:0] bits_avail,
     input logic              bits_advance,
-    input logic [       5:0] bits_advance_len,
     input logic              bits_done,
     input logic              bits_pic_end,
     input logic              tab_valid,
@@ -133,10 +132,6 @@ module ids_bsr_chk
   a_advance_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       bits_advance |-> bits_valid && (in_slice_q || bits_start));
-
-  a_advance_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bits_advance |-> (bits_advance_len != '0) && (bits_advance_len <= 6'd32));
 
   a_window_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,7 +17,7 @@ interface ids_bits_if;
   logic       [ 6:0] avail;
   logic       [ 2:0] byte_phase;  // bit position of the window head in its byte
   logic              advance;
-  logic       [ 5:0] advance_len;  // 1..32 bits
+  logic       [ 5:0] advance_len;  // 0..63 bits
   logic              done;  // entropy decoder closes the slice
   err_vec_t          done_err;
   logic              pic_end;  // no further slice in this picture

@@ -519,7 +519,8 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
                 mbp_rel.push_back({sim.cycle + 1 + (chance(15) ? 400 + rnd(2000) : rnd(60)), bank});
                 mci_rel.push_back({sim.cycle + 1 + (chance(25) ? 400 + rnd(3000) : rnd(90)), bank});
             } else if (chance(85)) {
-                size_t n = 1 + rnd(32);
+                // Up to 63 bits, and now and then none
+                size_t n = chance(10) ? rnd(64) : 1 + rnd(32);
                 if (pos + n > end_pos && chance(70)) n = end_pos - pos;
                 t->bits_advance     = 1;
                 t->bits_advance_len = uint8_t(n);

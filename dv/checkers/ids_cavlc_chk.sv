@@ -9,12 +9,16 @@ module ids_cavlc_chk
     input logic rst_n,
 
     // Bit window
-    input logic             bits_start,
-    input slice_hdr_t       bits_hdr,
-    input logic             bits_valid,
-    input logic             bits_advance,
-    input logic       [5:0] bits_advance_len,
-    input logic             bits_done,
+    input logic       bits_start,
+    input slice_hdr_t bits_hdr,
+    input logic       bits_valid,
+    input logic       bits_advance,
+    input logic       bits_done,
+
+    // Window claims of the three parsers
+    input logic sl_want,
+    input logic mb_want,
+    input logic rs_want,
 
     // Syntax records
     input logic                       syn_valid,
@@ -70,8 +74,10 @@ module ids_cavlc_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && discard));
 
   a_advance_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   bits_advance |-> bits_valid && bits_advance_len != '0 && bits_advance_len <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) bits_advance |-> bits_valid);
+
+  a_claim_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({sl_want, mb_want, rs_want}));
 
   // ==========================================================================
   // ids_mbp answers a neighbour request from the records it has seen, so no
@@ -152,29 +158,31 @@ module ids_cavlc_chk
 endmodule
 
 bind ids_cavlc ids_cavlc_chk u_ids_cavlc_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .bits_start      (bits.start),
-    .bits_hdr        (bits.hdr),
-    .bits_valid      (bits.valid),
-    .bits_advance    (bits.advance),
-    .bits_advance_len(bits.advance_len),
-    .bits_done       (bits.done),
-    .syn_valid       (syn.valid),
-    .syn_ready       (syn.ready),
-    .syn_kind        (syn.kind),
-    .syn_mb          (syn.mb),
-    .syn_err         (syn.err),
-    .syn_next_mb     (syn.next_mb),
-    .nb_req_valid    (nb.req_valid),
-    .nb_req_ready    (nb.req_ready),
-    .nb_req_mb_addr  (nb.req_mb_addr),
-    .nb_req_field    (nb.req_field),
-    .wr_valid        (coef.wr_valid),
-    .wr_ready        (coef.wr_ready),
-    .wr_chunk        (coef.wr_chunk),
-    .wr_data         (coef.wr_data),
-    .commit          (coef.commit),
-    .discard         (coef.discard),
-    .mb_retire       (u_slice.mb_retire)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bits_start    (bits.start),
+    .bits_hdr      (bits.hdr),
+    .bits_valid    (bits.valid),
+    .bits_advance  (bits.advance),
+    .sl_want       (sl_want),
+    .mb_want       (mb_want),
+    .rs_want       (rs_want),
+    .bits_done     (bits.done),
+    .syn_valid     (syn.valid),
+    .syn_ready     (syn.ready),
+    .syn_kind      (syn.kind),
+    .syn_mb        (syn.mb),
+    .syn_err       (syn.err),
+    .syn_next_mb   (syn.next_mb),
+    .nb_req_valid  (nb.req_valid),
+    .nb_req_ready  (nb.req_ready),
+    .nb_req_mb_addr(nb.req_mb_addr),
+    .nb_req_field  (nb.req_field),
+    .wr_valid      (coef.wr_valid),
+    .wr_ready      (coef.wr_ready),
+    .wr_chunk      (coef.wr_chunk),
+    .wr_data       (coef.wr_data),
+    .commit        (coef.commit),
+    .discard       (coef.discard),
+    .mb_retire     (u_slice.mb_retire)
 );

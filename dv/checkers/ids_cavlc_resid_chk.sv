@@ -11,7 +11,8 @@ module ids_cavlc_resid_chk
     // Parse stage
     input logic       parsed,
     input logic       take,
-    input logic [6:0] take_len,
+    input logic       want,
+    input logic [5:0] len,
     input logic [6:0] avail,
     input logic       stall,
     input logic [1:0] state,
@@ -34,7 +35,7 @@ module ids_cavlc_resid_chk
   // ==========================================================================
   a_take_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   take |-> take_len != '0 && take_len <= avail);
+                   take |-> want && len != '0 && 7'(len) <= avail);
 
   a_no_take_in_stall :
   assert property (@(posedge clk) disable iff (!rst_n) stall |-> !take);
@@ -72,7 +73,8 @@ bind ids_cavlc_resid ids_cavlc_resid_chk u_ids_cavlc_resid_chk (
     .rst_n     (rst_n),
     .parsed    (parsed),
     .take      (take),
-    .take_len  (take_len),
+    .want      (want),
+    .len       (len),
     .avail     (avail),
     .stall     (stall),
     .state     (state_q),

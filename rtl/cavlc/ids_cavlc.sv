@@ -16,57 +16,30 @@ module ids_cavlc
     output err_vec_t        err
 );
 
-  localparam int unsigned MAX_ADVANCE = 32;
-
   // ==========================================================================
-  // Bit window. Elements of more than 32 bits advance over two cycles.
+  // Bit window
   // ==========================================================================
+  // The parser whose state reads the window claims it, and the window moves
+  // by the element's length whether or not the element is legal. A failed
+  // element closes the slice, so nothing reads the window after it, and the
+  // length needs no validity checks ahead of the window shift.
   logic       win_ok;
-  logic       take;
-  logic [6:0] take_len;
-  logic       sl_take;
-  logic [6:0] sl_take_len;
-  logic       mb_take;
-  logic [6:0] mb_take_len;
-  logic       rs_take;
-  logic [6:0] rs_take_len;
-  logic       rest_q;
-  logic [5:0] rest_len_q;
+  logic       sl_want;
+  logic [5:0] sl_len;
+  logic       mb_want;
+  logic [5:0] mb_len;
+  logic       rs_want;
+  logic [5:0] rs_len;
 
-  assign win_ok   = bits.valid && !rest_q;
-  assign take     = sl_take || mb_take || rs_take;
-  assign take_len = sl_take ? sl_take_len : mb_take ? mb_take_len : rs_take_len;
-
-  always_comb begin
-    bits.advance     = 1'b0;
-    bits.advance_len = '0;
-    if (rest_q) begin
-      bits.advance     = bits.valid;
-      bits.advance_len = rest_len_q;
-    end else if (win_ok && take && take_len != '0) begin
-      bits.advance     = 1'b1;
-      bits.advance_len = (take_len > 7'(MAX_ADVANCE)) ? 6'(MAX_ADVANCE) : take_len[5:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rest_q <= 1'b0;
-    end else if (rest_q) begin
-      if (bits.valid) rest_q <= 1'b0;
-    end else if (win_ok && take && take_len > 7'(MAX_ADVANCE)) begin
-      rest_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (win_ok && take) rest_len_q <= 6'(take_len - 7'(MAX_ADVANCE));
-  end
+  assign win_ok           = bits.valid;
+  assign bits.advance     = win_ok && (sl_want || mb_want || rs_want);
+  assign bits.advance_len = sl_want ? sl_len : mb_want ? mb_len : rs_len;
 
   // ==========================================================================
   // Slice data loop, macroblock layer and residual blocks
   // ==========================================================================
   ue_t                         ue;
+  logic        [          5:0] ue_len;
   slice_type_e                 slice_type;
   logic        [          4:0] num_ref_l0;
   logic        [          4:0] num_ref_l1;
@@ -124,7 +97,8 @@ module ids_cavlc
   logic        [MB_ADDR_W-1:0] end_next_mb;
   logic                        push_pic_end;
 
-  assign ue = ue_decode(bits.window);
+  assign ue     = ue_decode(bits.window);
+  assign ue_len = ue_length(bits.window[63:48]);
 
   ids_cavlc_slice u_slice (
       .clk            (clk),
@@ -143,9 +117,10 @@ module ids_cavlc
       .bit0           (bits.window[63]),
       .avail          (bits.avail),
       .ue             (ue),
+      .ue_len         (ue_len),
       .win_ok         (win_ok),
-      .take           (sl_take),
-      .take_len       (sl_take_len),
+      .want           (sl_want),
+      .len            (sl_len),
       .mb_go          (mb_go),
       .mb_addr        (mb_addr),
       .mb_field       (mb_field),
@@ -205,9 +180,10 @@ module ids_cavlc
       .avail               (bits.avail),
       .byte_phase          (bits.byte_phase),
       .ue                  (ue),
+      .ue_len              (ue_len),
       .win_ok              (win_ok),
-      .take                (mb_take),
-      .take_len            (mb_take_len),
+      .want                (mb_want),
+      .len                 (mb_len),
       .nb_ok               (nb_ok),
       .nb_counts           (nb_ctx.counts),
       .rs_start            (rs_start),
@@ -305,8 +281,8 @@ module ids_cavlc
       .win        (bits.window),
       .avail      (bits.avail),
       .win_ok     (win_ok),
-      .take       (rs_take),
-      .take_len   (rs_take_len),
+      .want       (rs_want),
+      .len        (rs_len),
       .wr_valid   (rs_wr_valid),
       .wr_ready   (coef.wr_ready),
       .wr_chunk   (rs_wr_chunk),

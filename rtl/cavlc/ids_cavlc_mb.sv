@@ -33,9 +33,10 @@ module ids_cavlc_mb
     input  logic [ 6:0] avail,
     input  logic [ 2:0] byte_phase,
     input  ue_t         ue,
+    input  logic [ 5:0] ue_len,      // of legal codes only
     input  logic        win_ok,
-    output logic        take,
-    output logic [ 6:0] take_len,
+    output logic        want,
+    output logic [ 5:0] len,
 
     // Neighbour context
     input logic       nb_ok,
@@ -201,6 +202,7 @@ module ids_cavlc_mb
   // ==========================================================================
   // State machine
   // ==========================================================================
+  logic       take;
   logic       bad_value;
   logic [2:0] pad;
 
@@ -216,9 +218,40 @@ module ids_cavlc_mb
 
   assign pad = 3'd0 - byte_phase;
 
+  // ==========================================================================
+  // Window claim and element length, from the state alone
+  // ==========================================================================
+  always_comb begin
+    want = 1'b0;
+    len  = ue_len;
+    case (state_q)
+      M_TYPE, M_CHROMA_PRED, M_SUB_TYPE, M_CBP, M_QP, M_MVD: want = 1'b1;
+      M_T8_INTRA, M_T8_INTER: begin
+        want = 1'b1;
+        len  = 6'd1;
+      end
+      M_INTRA_MODES: begin
+        want = 1'b1;
+        len  = 6'(mode_len);
+      end
+      M_REF: begin
+        want = 1'b1;
+        if (ref_one_bit) len = 6'd1;
+      end
+      M_PCM_ALIGN: begin
+        want = 1'b1;
+        len  = 6'(pad);
+      end
+      M_PCM: begin
+        want = pcm_step_ok && !commit_pend_q;
+        len  = 6'd32;
+      end
+      default: ;
+    endcase
+  end
+
   always_comb begin
     take        = 1'b0;
-    take_len    = '0;
     fail        = 1'b0;
     fail_err    = '0;
     rs_start    = 1'b0;
@@ -234,8 +267,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
           end
         end
       end
@@ -246,8 +278,7 @@ module ids_cavlc_mb
             fail                = 1'b1;
             fail_err[ERR_TRUNC] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = 7'd1;
+            take = 1'b1;
           end
         end
       end
@@ -258,8 +289,7 @@ module ids_cavlc_mb
             fail                = 1'b1;
             fail_err[ERR_TRUNC] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = mode_len;
+            take = 1'b1;
           end
         end
       end
@@ -271,8 +301,7 @@ module ids_cavlc_mb
               fail                = 1'b1;
               fail_err[ERR_TRUNC] = 1'b1;
             end else begin
-              take     = 1'b1;
-              take_len = 7'd1;
+              take = 1'b1;
             end
           end else if (!ue.valid || ue_trunc) begin
             fail                                      = 1'b1;
@@ -281,8 +310,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
           end
         end
       end
@@ -296,8 +324,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
           end
         end
       end
@@ -311,8 +338,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = (pad != '0);
-            take_len = 7'(pad);
+            take = (pad != '0);
           end
         end
       end
@@ -323,8 +349,7 @@ module ids_cavlc_mb
             fail                = 1'b1;
             fail_err[ERR_TRUNC] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = 7'd32;
+            take = 1'b1;
           end
         end
       end

@@ -11,11 +11,30 @@ package ids_cavlc_pkg;
   // ==========================================================================
   localparam int unsigned LZ_W = 7;
 
-  function automatic logic [LZ_W-1:0] lzc64(input logic [63:0] win);
-    lzc64 = 7'd64;
-    for (int i = 0; i < 64; i++) begin
-      if (win[i]) lzc64 = LZ_W'(63 - i);
+  // Leading zeros of 16 bits, 16 for none. Nibbles first, so that the
+  // count is a tree and not a chain through every bit.
+  function automatic logic [4:0] lzc16(input logic [15:0] bits);
+    logic [3:0]      any;
+    logic [3:0][1:0] lead;
+    for (int n = 0; n < 4; n++) begin
+      any[n]  = (bits[4*n+:4] != '0);
+      lead[n] = bits[4*n+3] ? 2'd0 : bits[4*n+2] ? 2'd1 : bits[4*n+1] ? 2'd2 : 2'd3;
     end
+    if (any[3]) return {3'd0, lead[3]};
+    if (any[2]) return {3'd1, lead[2]};
+    if (any[1]) return {3'd2, lead[1]};
+    if (any[0]) return {3'd3, lead[0]};
+    return 5'd16;
+  endfunction
+
+  function automatic logic [LZ_W-1:0] lzc64(input logic [63:0] win);
+    logic [3:0][4:0] part;
+    for (int q = 0; q < 4; q++) part[q] = lzc16(win[16*q+:16]);
+    if (!part[3][4]) return {3'd0, part[3][3:0]};
+    if (!part[2][4]) return {3'd1, part[2][3:0]};
+    if (!part[1][4]) return {3'd2, part[1][3:0]};
+    if (!part[0][4]) return {3'd3, part[0][3:0]};
+    return 7'd64;
   endfunction
 
   // ue(v) codeNum and length. Codes of more than 16 leading zeros exceed every
@@ -36,6 +55,12 @@ package ids_cavlc_pkg;
       ue_decode.len   = (lz > LZ_W'(63)) ? 7'd127 : {lz[5:0], 1'b1};
       ue_decode.value = '0;
     end
+  endfunction
+
+  // ue(v) length alone, for the advance. Codes past 16 leading zeros fail,
+  // so their length is left undefined.
+  function automatic logic [5:0] ue_length(input logic [15:0] head);
+    return {lzc16(head), 1'b1};
   endfunction
 
   // se(v) from the ue(v) codeNum
@@ -366,14 +391,6 @@ package ids_cavlc_pkg;
     end
     grow = (prefix >= LZ_W'(3)) || (first && suffix_len == 3'd1 && prefix == LZ_W'(2));
     return (grow && suffix_len < 3'd6) ? suffix_len + 3'd1 : suffix_len;
-  endfunction
-
-  // Leading zeros of 16 bits, 16 for none
-  function automatic logic [4:0] lzc16(input logic [15:0] bits);
-    lzc16 = 5'd16;
-    for (int i = 0; i < 16; i++) begin
-      if (bits[i]) lzc16 = 5'(15 - i);
-    end
   endfunction
 
 endpackage

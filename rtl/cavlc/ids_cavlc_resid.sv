@@ -29,8 +29,8 @@ module ids_cavlc_resid
     input  logic [63:0] win,
     input  logic [ 6:0] avail,
     input  logic        win_ok,
-    output logic        take,
-    output logic [ 6:0] take_len,
+    output logic        want,
+    output logic [ 5:0] len,
 
     // Chunk writes
     output logic                 wr_valid,
@@ -55,6 +55,7 @@ module ids_cavlc_resid
   logic   [3:0] zeros_left_q;
 
   logic         go;
+  logic         take;
   logic         stall;
   logic         bad;
   logic         trunc;
@@ -70,21 +71,27 @@ module ids_cavlc_resid
   // ==========================================================================
   // coeff_token: the four tables in parallel, nC picks one late
   // ==========================================================================
-  token_t       tok;
-  token_t [3:0] tok_vlc;
-  logic         flc_sel;
-  logic   [1:0] table_sel;
-  logic   [6:0] tok_take;
-  logic   [4:0] tok_max_len;
+  token_t            tok;
+  token_t [3:0]      tok_vlc;
+  logic   [3:0][4:0] take_vlc;
+  logic   [4:0]      take_flc;
+  logic              flc_sel;
+  logic   [1:0]      table_sel;
+  logic   [6:0]      tok_take;
+  logic   [4:0]      tok_max_len;
 
   always_comb begin
-    for (int t = 0; t < 4; t++) tok_vlc[t] = token_lookup(2'(t), win[63:48]);
+    for (int t = 0; t < 4; t++) begin
+      tok_vlc[t]  = token_lookup(2'(t), win[63:48]);
+      take_vlc[t] = token_take(2'(t), win[63:48]);
+    end
   end
 
+  assign take_flc    = (win[63:58] == 6'b000011) ? 5'd6 : 5'd6 + 5'(win[59:58]);
   assign flc_sel     = (nc >= 6'sd8);
   assign table_sel   = (nc < 6'sd0) ? 2'd3 : (nc < 6'sd2) ? 2'd0 : (nc < 6'sd4) ? 2'd1 : 2'd2;
   assign tok         = flc_sel ? token_flc(win[63:58]) : tok_vlc[table_sel];
-  assign tok_take    = 7'(tok.len) + 7'(tok.trailing_ones);
+  assign tok_take    = 7'(flc_sel ? take_flc : take_vlc[table_sel]);
   assign tok_max_len = flc_sel ? 5'd6 : (table_sel == 2'd3) ? 5'd8 : 5'd16;
 
   // ==========================================================================
@@ -190,11 +197,24 @@ module ids_cavlc_resid
       (7'(run_a.len) + 7'(run_b.len) <= avail);
 
   // ==========================================================================
+  // Window claim and element length, from the state alone
+  // ==========================================================================
+  assign want = !abort && !stall && (state_q != P_TOKEN || start);
+
+  always_comb begin
+    case (state_q)
+      P_TOKEN: len = 6'(tok_take);
+      P_LEVEL: len = two_levels ? 6'(short_len) + 6'(len_two) : 6'(level_take);
+      P_ZEROS: len = 6'(tz.len) + (with_run ? 6'(run_first.len) : 6'd0);
+      default: len = 6'(run_a.len) + (two ? 6'(run_b.len) : 6'd0);
+    endcase
+  end
+
+  // ==========================================================================
   // Parser
   // ==========================================================================
   always_comb begin
     take                       = 1'b0;
-    take_len                   = '0;
     bad                        = 1'b0;
     trunc                      = 1'b0;
     emit                       = 1'b0;
@@ -234,9 +254,8 @@ module ids_cavlc_resid
           end else if (tok.total_coeff > max_coeff) begin
             bad = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = tok_take;
-            emit     = (tok.total_coeff != '0);
+            take = 1'b1;
+            emit = (tok.total_coeff != '0);
           end
         end
 
@@ -251,9 +270,8 @@ module ids_cavlc_resid
             bad   = 1'b1;
             trunc = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = two_levels ? 7'(short_len) + 7'(len_two) : level_take;
-            emit     = 1'b1;
+            take = 1'b1;
+            emit = 1'b1;
           end
         end
 
@@ -272,9 +290,8 @@ module ids_cavlc_resid
           end else if (5'(tz.value) + tc_q > max_q) begin
             bad = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = 7'(tz.len) + (with_run ? 7'(run_first.len) : 7'd0);
-            emit     = 1'b1;
+            take = 1'b1;
+            emit = 1'b1;
           end
         end
 
@@ -290,9 +307,8 @@ module ids_cavlc_resid
           end else if (run_a.value > zeros_left_q) begin
             bad = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = 7'(run_a.len) + (two ? 7'(run_b.len) : 7'd0);
-            emit     = 1'b1;
+            take = 1'b1;
+            emit = 1'b1;
           end
         end
       endcase

@@ -31,9 +31,10 @@ module ids_cavlc_slice
     input  logic       bit0,
     input  logic [6:0] avail,
     input  ue_t        ue,
+    input  logic [5:0] ue_len,  // of legal codes only
     input  logic       win_ok,
-    output logic       take,
-    output logic [6:0] take_len,
+    output logic       want,
+    output logic [5:0] len,
 
     // Macroblock layer
     output logic                     mb_go,
@@ -111,6 +112,8 @@ module ids_cavlc_slice
   logic                        pic_end_q;
   logic                        nb_due_q;  // neighbour request deferred
 
+  logic                        take;
+  logic                        field_ready;
   logic                        ue_trunc;
   logic                        i_slice;
   logic                        mbaff;
@@ -142,7 +145,6 @@ module ids_cavlc_slice
   // ==========================================================================
   always_comb begin
     take           = 1'b0;
-    take_len       = '0;
     slice_fail     = 1'b0;
     slice_fail_err = '0;
     mb_retire      = 1'b0;
@@ -166,8 +168,7 @@ module ids_cavlc_slice
             slice_fail                                      = 1'b1;
             slice_fail_err[ue_trunc?ERR_TRUNC : ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
           end
         end
       end
@@ -207,9 +208,8 @@ module ids_cavlc_slice
           if (avail == '0) begin
             slice_fail                = 1'b1;
             slice_fail_err[ERR_TRUNC] = 1'b1;
-          end else if ((!hold_q || syn_free) && nb_free && !mb_hold) begin
+          end else if (field_ready) begin
             take      = 1'b1;
-            take_len  = 7'd1;
             push_held = hold_q;
             nb_go     = 1'b1;
           end
@@ -232,14 +232,19 @@ module ids_cavlc_slice
     endcase
   end
 
-  assign fail     = slice_fail || mb_fail;
-  assign fail_err = mb_fail ? mb_fail_err : slice_fail_err;
-  assign rs_abort = (state_q == S_CLOSE);
+  // Window claim, from the state alone
+  assign field_ready = (!hold_q || syn_free) && nb_free && !mb_hold;
+  assign want        = (state_q == S_SKIP_RUN) || (state_q == S_FIELD && field_ready);
+  assign len         = (state_q == S_FIELD) ? 6'd1 : ue_len;
+
+  assign fail        = slice_fail || mb_fail;
+  assign fail_err    = mb_fail ? mb_fail_err : slice_fail_err;
+  assign rs_abort    = (state_q == S_CLOSE);
 
   // The macroblock layer starts with the pair flag read, or at once
-  assign mb_go    = (mb_start_go && !needs_field) || (state_q == S_FIELD && take);
-  assign mb_addr  = curr_q[MB_ADDR_W-1:0];
-  assign mb_field = (state_q == S_FIELD) ? bit0 : (mbaff && pair_field_q);
+  assign mb_go       = (mb_start_go && !needs_field) || (state_q == S_FIELD && take);
+  assign mb_addr     = curr_q[MB_ADDR_W-1:0];
+  assign mb_field    = (state_q == S_FIELD) ? bit0 : (mbaff && pair_field_q);
 
   // ==========================================================================
   // Sequencing

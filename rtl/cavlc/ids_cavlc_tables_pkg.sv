@@ -524,6 +524,9 @@ package ids_cavlc_tables_pkg;
     logic [3:0] value;
   } vlc_t;
 
+  // The codes of one table are prefix-free, so at most one entry matches and
+  // the lookups OR the matching entries instead of chaining priorities.
+
   // coeff_token of one VLC table (0 to 2 by nC, 3 for chroma DC)
   function automatic token_t token_lookup(input logic [1:0] table_sel, input logic [15:0] head);
     logic [ 1:0] cls;
@@ -535,7 +538,23 @@ package ids_cavlc_tables_pkg;
     for (int e = 0; e < $size(COEFF_TOKEN); e++) begin
       {cls, len, code, tc, t1} = COEFF_TOKEN[e];
       if (cls == table_sel && (head >> (5'd16 - len)) == code) begin
-        token_lookup = {1'b1, len, tc, t1};
+        token_lookup = token_lookup | {1'b1, len, tc, t1};
+      end
+    end
+  endfunction
+
+  // coeff_token length with its trailing ones sign bits
+  function automatic logic [4:0] token_take(input logic [1:0] table_sel, input logic [15:0] head);
+    logic [ 1:0] cls;
+    logic [ 4:0] len;
+    logic [15:0] code;
+    logic [ 1:0] t1;
+    token_take = '0;
+    for (int e = 0; e < $size(COEFF_TOKEN); e++) begin
+      {cls, len, code} = COEFF_TOKEN[e][29:7];
+      t1 = COEFF_TOKEN[e][1:0];
+      if (cls == table_sel && (head >> (5'd16 - len)) == code) begin
+        token_take = token_take | (len + 5'(t1));
       end
     end
   endfunction
@@ -562,7 +581,7 @@ package ids_cavlc_tables_pkg;
     for (int e = 0; e < $size(TOTAL_ZEROS); e++) begin
       {tab, len, code, value} = TOTAL_ZEROS[e];
       if (tab == table_sel && (head >> (4'd9 - len)) == code) begin
-        total_zeros_lookup = {1'b1, len, value};
+        total_zeros_lookup = total_zeros_lookup | {1'b1, len, value};
       end
     end
   endfunction
@@ -579,7 +598,7 @@ package ids_cavlc_tables_pkg;
     for (int e = 0; e < $size(RUN_BEFORE); e++) begin
       {zl, len, code, value} = RUN_BEFORE[e];
       if (zl == table_sel && (head >> (4'd11 - len)) == code) begin
-        run_lookup = {1'b1, len, value};
+        run_lookup = run_lookup | {1'b1, len, value};
       end
     end
   endfunction

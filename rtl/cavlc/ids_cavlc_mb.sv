@@ -163,6 +163,37 @@ module ids_cavlc_mb
   end
 
   // ==========================================================================
+  // mvd pairs: the vertical component is read behind a horizontal one of at
+  // most seven bits. ue(v) codes have odd lengths, so it starts at one of four
+  // offsets. The pair is taken only when the second code is legal and ahead
+  // of the stop bit, so a failure stays with the element that causes it.
+  // ==========================================================================
+  localparam int unsigned PAIR_OFFSETS = 4;
+
+  logic        [PAIR_OFFSETS-1:0][ 4:0] pair_lz;
+  logic        [PAIR_OFFSETS-1:0][ 5:0] pair_len;
+  logic        [PAIR_OFFSETS-1:0]       pair_fits;
+  logic        [PAIR_OFFSETS-1:0][16:0] pair_value;
+  logic        [             4:0]       head_lz;
+  logic        [             1:0]       pair_at;
+  logic                                 mvd_pair;
+  logic signed [        MV_W-1:0]       se_pair;
+
+  always_comb begin
+    for (int o = 0; o < int'(PAIR_OFFSETS); o++) begin
+      pair_lz[o] = lzc16(win[62-2*o-:16]);
+      pair_len[o] = 6'(2 * o + 1) + {pair_lz[o], 1'b1};
+      pair_fits[o] = (pair_lz[o] <= 5'd15) && (7'(pair_len[o]) <= avail);
+      pair_value[o] = 17'(((win << (2 * o + 1)) >> (7'd63 - {1'b0, pair_lz[o], 1'b0}))) - 17'd1;
+    end
+  end
+
+  assign head_lz  = lzc16(win[63:48]);
+  assign pair_at  = head_lz[1:0];
+  assign mvd_pair = (state_q == M_MVD) && !mvd_y_q && (head_lz < 5'd4) && pair_fits[pair_at];
+  assign se_pair  = MV_W'(se_map(pair_value[pair_at]));
+
+  // ==========================================================================
   // Reference indices and motion vector differences
   // ==========================================================================
   logic [ 2:0] ref_pick;  // {list, partition}
@@ -225,7 +256,7 @@ module ids_cavlc_mb
     want = 1'b0;
     len  = ue_len;
     case (state_q)
-      M_TYPE, M_CHROMA_PRED, M_SUB_TYPE, M_CBP, M_QP, M_MVD: want = 1'b1;
+      M_TYPE, M_CHROMA_PRED, M_SUB_TYPE, M_CBP, M_QP: want = 1'b1;
       M_T8_INTRA, M_T8_INTER: begin
         want = 1'b1;
         len  = 6'd1;
@@ -233,6 +264,10 @@ module ids_cavlc_mb
       M_INTRA_MODES: begin
         want = 1'b1;
         len  = 6'(mode_len);
+      end
+      M_MVD: begin
+        want = 1'b1;
+        if (mvd_pair) len = pair_len[pair_at];
       end
       M_REF: begin
         want = 1'b1;
@@ -428,7 +463,8 @@ module ids_cavlc_mb
         end
 
         M_MVD: begin
-          if ((mvd_mask_q == '0) || (take && mvd_y_q && (mvd_mask_q & (mvd_mask_q - 32'd1)) == '0)) begin
+          if ((mvd_mask_q == '0) ||
+              (take && (mvd_y_q || mvd_pair) && (mvd_mask_q & (mvd_mask_q - 32'd1)) == '0)) begin
             state_q <= M_CBP;
           end
         end
@@ -533,9 +569,10 @@ module ids_cavlc_mb
     if (state_q == M_MVD && take) begin
       for (int b = 0; b < 16; b++) begin
         if (mvd_blocks[b]) rec_q.mvd[mvd_pick[4]][b][mvd_y_q] <= MV_W'(se);
+        if (mvd_blocks[b] && mvd_pair) rec_q.mvd[mvd_pick[4]][b][1] <= se_pair;
       end
-      mvd_y_q <= !mvd_y_q;
-      if (mvd_y_q) mvd_mask_q[mvd_pick] <= 1'b0;
+      mvd_y_q <= !mvd_y_q && !mvd_pair;
+      if (mvd_y_q || mvd_pair) mvd_mask_q[mvd_pick] <= 1'b0;
     end
 
     if (state_q == M_CBP && take) begin

@@ -162,6 +162,7 @@ module ids_cavlc_slice
 
       S_SLICE_START: push_start = syn_free;
 
+      // A run of zero starts the macroblock in the same cycle
       S_SKIP_RUN: begin
         if (win_ok) begin
           if (!ue.valid || ue_trunc) begin
@@ -169,6 +170,10 @@ module ids_cavlc_slice
             slice_fail_err[ue_trunc?ERR_TRUNC : ERR_SYNTAX] = 1'b1;
           end else begin
             take = 1'b1;
+            if (bit0 && in_picture && nb_free) begin
+              mb_start_go = 1'b1;
+              nb_go       = !needs_field && !mb_hold;
+            end
           end
         end
       end
@@ -271,7 +276,13 @@ module ids_cavlc_slice
           else state_q <= i_slice ? S_MB_START : S_SKIP_RUN;
         end
 
-        S_SKIP_RUN: if (take) state_q <= (ue.value != '0) ? S_SKIP : S_MB_START;
+        S_SKIP_RUN: begin
+          if (take) begin
+            if (!bit0) state_q <= S_SKIP;
+            else if (mb_start_go) state_q <= needs_field ? S_FIELD : S_MB;
+            else state_q <= S_MB_START;
+          end
+        end
 
         S_SKIP: begin
           if (skip_left_q == '0) begin

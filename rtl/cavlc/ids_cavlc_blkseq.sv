@@ -27,10 +27,26 @@ module ids_cavlc_blkseq
 
   blk_phase_e       phase_q;
   logic       [3:0] idx_q;
-  logic             skip_quad;
+  logic       [3:0] quads_after;  // coded quadrants past the current block
+  logic       [1:0] first_quad;
+  logic       [1:0] next_quad;
+  logic             luma_more;
 
   assign phase = phase_q;
   assign idx   = idx_q;
+
+  // ==========================================================================
+  // Coded 8x8 quadrants, so that uncoded ones take no step. The lowest
+  // quadrant of a nonzero set is 3 when bits 0 to 2 are clear.
+  // ==========================================================================
+  function automatic logic [1:0] lowest(input logic [2:0] quads);
+    return quads[0] ? 2'd0 : quads[1] ? 2'd1 : quads[2] ? 2'd2 : 2'd3;
+  endfunction
+
+  assign quads_after = cbp[3:0] & (4'b1110 << idx_q[3:2]);
+  assign first_quad  = lowest(cbp[2:0]);
+  assign next_quad   = lowest(quads_after[2:0]);
+  assign luma_more   = (idx_q[1:0] != 2'd3) || (quads_after != '0);
 
   // ==========================================================================
   // Block of the current step and its nC (clause 9.2.1)
@@ -47,7 +63,6 @@ module ids_cavlc_blkseq
     max_coeff = 5'd16;
     ac        = 1'b0;
     chunk     = '0;
-    skip_quad = 1'b0;
     x         = {idx_q[2], idx_q[0]};
     y         = {idx_q[3], idx_q[1]};
     cr        = idx_q[2];
@@ -64,8 +79,7 @@ module ids_cavlc_blkseq
           coded = 1'b1;
           chunk = CHUNK_W'(CHUNK_LUMA_DC);
         end else begin
-          coded     = cbp[{1'b0, idx_q[3:2]}];
-          skip_quad = !coded;
+          coded     = 1'b1;
           chunk     = CHUNK_W'(idx_q);
           max_coeff = i16 ? 5'd15 : 5'd16;
           ac        = i16;
@@ -122,30 +136,43 @@ module ids_cavlc_blkseq
     else nc = 6'sd0;
 
     case (phase_q)
-      B_LUMA: last = (cbp[5:4] == 2'd0) && (skip_quad ? (idx_q[3:2] == 2'd3) : (idx_q == 4'd15));
+      B_LUMA_DC:   last = (cbp == '0);
+      B_LUMA:      last = (cbp[5:4] == 2'd0) && !luma_more;
       B_CHROMA_DC: last = idx_q[0] && (cbp[5:4] != 2'd2);
-      B_CHROMA_AC: last = (idx_q[2:0] == 3'd7);
-      default: last = 1'b0;
+      default:     last = (idx_q[2:0] == 3'd7);
     endcase
   end
 
   // ==========================================================================
-  // Order: Intra16x16 DC, luma blocks (uncoded 8x8 quadrants in one step),
-  // chroma DC, chroma AC
+  // Order: Intra16x16 DC, the blocks of coded luma quadrants, chroma DC,
+  // chroma AC
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (init) begin
-      phase_q <= i16 ? B_LUMA_DC : B_LUMA;
-      idx_q   <= '0;
+      if (i16) begin
+        phase_q <= B_LUMA_DC;
+        idx_q   <= '0;
+      end else if (cbp[3:0] != '0) begin
+        phase_q <= B_LUMA;
+        idx_q   <= {first_quad, 2'b00};
+      end else begin
+        phase_q <= B_CHROMA_DC;
+        idx_q   <= '0;
+      end
     end else if (advance) begin
       case (phase_q)
-        B_LUMA_DC: phase_q <= B_LUMA;
+        B_LUMA_DC: begin
+          phase_q <= (cbp[3:0] != '0) ? B_LUMA : B_CHROMA_DC;
+          idx_q   <= (cbp[3:0] != '0) ? {first_quad, 2'b00} : '0;
+        end
         B_LUMA: begin
-          if (skip_quad ? (idx_q[3:2] == 2'd3) : (idx_q == 4'd15)) begin
+          if (idx_q[1:0] != 2'd3) begin
+            idx_q <= idx_q + 4'd1;
+          end else if (quads_after != '0) begin
+            idx_q <= {next_quad, 2'b00};
+          end else begin
             phase_q <= B_CHROMA_DC;
             idx_q   <= '0;
-          end else begin
-            idx_q <= skip_quad ? {idx_q[3:2] + 2'd1, 2'd0} : idx_q + 4'd1;
           end
         end
         B_CHROMA_DC: begin
@@ -156,7 +183,7 @@ module ids_cavlc_blkseq
             idx_q <= 4'd1;
           end
         end
-        default:   idx_q <= idx_q + 4'd1;
+        default: idx_q <= idx_q + 4'd1;
       endcase
     end
   end

@@ -47,12 +47,10 @@ module ids_bsr_window
   logic                close;
   logic   [ BUF_W-1:0] inserted;
   logic   [ BUF_W-1:0] merged;
-  logic   [ BUF_W-1:0] shifted;
-  logic   [  FILL_W:0] fill_kept;
-  logic   [  FILL_W:0] fill_moved;
+  logic   [FILL_W-1:0] shift;
+  logic   [  FILL_W:0] fill_after;
   logic   [DIST_W-1:0] stop_offset;
-  logic   [DIST_W-1:0] dist_kept;
-  logic   [  DIST_W:0] dist_moved;
+  logic   [  DIST_W:0] dist_after;
   logic   [       2:0] trailing;
 
   assign head_byte = item_valid && (item.kind == ITEM_BYTE);
@@ -83,22 +81,17 @@ module ids_bsr_window
     end
   end
 
-  // The consumer's advance arrives late in the cycle, so both outcomes are
-  // formed from the length alone and advance picks one at the registers.
   assign inserted    = load ? ({item.data, {(BUF_W - 8) {1'b0}}} >> fill_q) : '0;
   assign merged      = buffer_q | inserted;
-  assign shifted     = merged << advance_len;
-  assign fill_kept   = {1'b0, fill_q} + (load ? (FILL_W + 1)'(8) : '0);
-  assign fill_moved  = fill_kept - (FILL_W + 1)'(advance_len);
+  assign shift       = advance ? FILL_W'(advance_len) : '0;
+  assign fill_after  = {1'b0, fill_q} + (load ? (FILL_W + 1)'(8) : '0) - (FILL_W + 1)'(shift);
   assign stop_offset = DIST_W'(fill_q) + DIST_W'(3'd7 - trailing);
 
   always_comb begin
-    if (load && item.last) dist_kept = stop_offset;
-    else if (close) dist_kept = DIST_W'(fill_q);
-    else dist_kept = dist_q;
+    if (load && item.last) dist_after = {1'b0, stop_offset} - (DIST_W + 1)'(shift);
+    else if (close) dist_after = {1'b0, DIST_W'(fill_q)} - (DIST_W + 1)'(shift);
+    else dist_after = {1'b0, dist_q} - (DIST_W + 1)'(shift);
   end
-
-  assign dist_moved = {1'b0, dist_kept} - (DIST_W + 1)'(advance_len);
 
   // ==========================================================================
   // State
@@ -127,16 +120,10 @@ module ids_bsr_window
           if (skip) begin
             state_q <= W_DRAIN;
           end else begin
-            if (advance) begin
-              buffer_q <= shifted;
-              fill_q   <= fill_moved[FILL_W] ? '0 : fill_moved[FILL_W-1:0];
-              dist_q   <= dist_moved[DIST_W] ? '0 : dist_moved[DIST_W-1:0];
-              phase_q  <= phase_q + advance_len[2:0];
-            end else begin
-              buffer_q <= merged;
-              fill_q   <= fill_kept[FILL_W-1:0];
-              dist_q   <= dist_kept;
-            end
+            buffer_q <= merged << shift;
+            fill_q   <= fill_after[FILL_W] ? '0 : fill_after[FILL_W-1:0];
+            dist_q   <= dist_after[DIST_W] ? '0 : dist_after[DIST_W-1:0];
+            phase_q  <= phase_q + shift[2:0];
             if ((load && item.last) || close) end_known_q <= 1'b1;
           end
         end

@@ -316,7 +316,9 @@ after the previous block's last run, while its levels are still in the stages
 behind.
 
 The macroblock layer offers each coded block as soon as the previous block's
-coeff_token is read, with nC formed from the counts already returned. A
+coeff_token is read, with nC formed from the counts already returned. The
+blocks of an 8x8 quadrant whose coded_block_pattern bit is clear take no step,
+so the order moves from one coded quadrant to the next. A
 failure found in a later element of an earlier block still closes the slice.
 The macroblock's syntax record is taken once its last element is read and
 held back until its chunks are written and its slot is committed, while the
@@ -324,6 +326,67 @@ next macroblock's header is parsed. That macroblock's residual waits for the
 commit, so chunk writes of two macroblocks never mix in one slot. Its
 neighbour context request waits until the held record is offered, because
 ``ids_mbp`` answers a request from the records it has taken.
+
+4.8 Bit window loop
+-------------------
+
+The bit window of ``ids_bsr`` and the entropy decoder form a loop that closes
+in one cycle. The window leaves its register, the decoder forms the length of
+the element it reads, and the window moves by that length at the next edge.
+
+In ``ids_cavlc`` exactly one of three parsers owns the window at a time: the
+slice data loop (mb_skip_run and mb_field_decoding_flag), the macroblock
+layer, or the residual parse stage. Which one it is follows from registered
+state, so ``advance`` does not depend on the window. Each parser forms the
+length of its element without checking whether the element is legal, and the
+owner's length is selected last. An illegal or truncated element still moves
+the window by that length. Its failure is reported in the same cycle and
+closes the slice, so the window is not read again. The lookups OR the matching entries of the
+prefix-free code tables instead of chaining priorities, and leading zeros are
+counted in a tree of nibbles.
+
+``ids_bsr`` gates the length with ``advance`` ahead of its window shift, which
+costs the CAVLC loop little because ``advance`` comes from registers. A length
+runs from 0 to 63 bits, so a 33-bit ue(v) code or an escape level of up to 62
+bits moves the window in one cycle.
+
+The macroblock layer reads both components of an mvd in one cycle when the
+horizontal code has at most seven bits. ue(v) codes have odd lengths, so the
+vertical code starts at one of four offsets, whose lengths are formed in
+parallel. The pair is read only when the second code is legal and lies ahead of
+the stop bit, so a failure is reported for the element that causes it. An
+mb_skip_run of zero starts the macroblock in the cycle it is read.
+
+The throughput of ``ids_cavlc`` on the x264 streams of ``make test-cavlc``
+(176x144, at full window and output rates) is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Coding
+     - Cycles per macroblock
+     - Cycles per coefficient
+   * - ``low_qp2``
+     - QP 2, High profile, three pictures
+     - 63.0
+     - 1.16
+   * - ``ip_qp18``
+     - QP 18, High profile, P pictures, three slices
+     - 40.3
+     - 1.26
+   * - ``main_qp30``
+     - QP 30, Main profile, B pictures, temporal direct
+     - 22.5
+     - 1.54
+   * - ``ibbp_crf24``
+     - CRF 24, High profile, B pyramid, weighted P
+     - 17.8
+     - 1.78
+
+Each coeff_token, each total_zeros and each header element other than an mvd
+pair still takes a cycle of its own, so blocks with few coefficients stay well
+above the aim of about one cycle per coefficient.
 
 5. Pipeline and budgets
 =======================
@@ -349,7 +412,8 @@ the budget.
    * - ``ids_cavlc``
      - coefficients + coded blocks + 10
      - one or two levels, total_zeros and a run_before, or two run_before
-       per cycle, one cycle per coeff_token and per macroblock header element
+       per cycle, one cycle per coeff_token and per macroblock header element,
+       both components of a short mvd in one cycle
    * - ``ids_mbp``
      - 40
      - one partition motion vector per cycle, 16 partitions, two lists

@@ -103,9 +103,9 @@ The figures below come from the unit runs and the whole-design run of
 separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
-unit. ``ids_cavlc`` and ``ids_dbf`` were synthesized before the CAVLC residual
-pipeline and the restructured deblocking filter, so their figures and the
-whole-design figures predate those changes.
+unit. ``ids_dbf`` was synthesized before the restructured deblocking filter,
+and the whole-design run before that and the CAVLC changes of section 4. The
+``ids_cavlc`` rows come from unit runs of this revision.
 
 The large build is listed below. ``ids_axi`` has no netlist (section 4), so it
 is a blackbox in the whole-design run, and its own paths and those through it
@@ -116,8 +116,8 @@ Unit         Cells         Flops    Cell area  Macros  Macro area  WNS   TNS    
                                     (um2)              (um2)       (ps)  (ps)     endpoints
 ===========  ============  =======  =========  ======  ==========  ====  =======  =========
 ids_cmd      62,516        13,231   9,401      0       0           1647  0        0
-ids_bsr      71,374        10,371   9,497      0       0           1236  0        0
-ids_cavlc    27,480        4,007    3,708      0       0           -642  -199687  1930
+ids_bsr      70,865        10,371   9,464      0       0           1265  0        0
+ids_cavlc    37,123        4,436    4,680      0       0           294   0        0
 ids_cabac    112,431       10,640   13,293     0       0           124   0        0
 ids_mbp      183,942       24,696   23,566     36      9,815       650   0        0
 ids_itq      171,516       11,181   19,693     4       1,101       1106  0        0
@@ -139,7 +139,7 @@ Unit         Cells    Flops   Cell area  Macros  Macro area  WNS   TNS      Fail
 ===========  =======  ======  =========  ======  ==========  ====  =======  =========
 ids_cmd      60,567   13,231  9,236      0       0           1630  0        0
 ids_bsr      71,374   10,371  9,497      0       0           1236  0        0
-ids_cavlc    27,480   4,007   3,708      0       0           -642  -199687  1930
+ids_cavlc    37,123   4,436   4,680      0       0           294   0        0
 ids_cabac    92,004   10,092  11,118     0       0           460   0        0
 ids_mbp      not run
 ids_itq      126,098  10,931  15,038     4       1,101       1030  0        0
@@ -155,46 +155,54 @@ ids_top      not run
 4. Failing paths
 ================
 
-Every path with negative slack in the large build's whole-design run lies on
-the loop from the CAVLC decoder back to the bit window of ``ids_bsr``. The 148
-failing endpoints are the window registers (``buffer_q``, ``fill_q``,
-``dist_q``, ``byte_phase``). The worst paths by start unit are listed below,
-with the number of cells on the path.
+In the large build's whole-design run of section 3 every path with negative
+slack lay on the loop from the CAVLC decoder back to the bit window of
+``ids_bsr``, with a worst slack of -192.3 ps at 148 window registers
+(``buffer_q``, ``fill_q``, ``dist_q``, ``byte_phase``). On the worst path 77 of
+95 cells lay in ``ids_cavlc``, whose output arrived after 2.56 ns. A later unit
+run of ``ids_cavlc`` with the residual pipeline still missed its port budgets
+by 66.8 ps (``bits.window[59]`` to ``bits.advance_len[0]``).
 
-=====================================  ================================  ==========  =====
-Startpoint                             Endpoint                          Slack (ps)  Cells
-=====================================  ================================  ==========  =====
-``u_cavlc/u_mb.u_blkseq.phase[0]``     ``u_bsr/u_window.buffer_q[126]``  -192.3      95
-``u_bsr/u_window.buffer_q[65]``        ``u_bsr/u_window.buffer_q[126]``  -154.5      92
-``u_cabac/u_engine.rsp_two``           ``u_bsr/u_window.buffer_q[73]``   134.5       76
-=====================================  ================================  ==========  =====
+``ids_cavlc`` now asserts ``advance`` from the state of the parser that owns the
+window and forms the element length without validity checks (architecture
+document, section 4.8). On this revision the unit runs of the loop's units and
+a timing run of the loop across them gave the figures below. The loop run is
+the whole-design run of ``make synth`` restricted to those units. The top level
+was stitched by ``syn/stitch.tcl``, and ``syn/sta.tcl`` linked it with the
+netlists of ``ids_bsr``, ``ids_ent_mux``, ``ids_cavlc`` and ``ids_cabac`` from
+their unit runs and left the other units as blackboxes. ``make synth`` itself
+was not run on this revision.
 
-On the worst path 77 cells lie in ``ids_cavlc``, whose output arrives after
-2.56 ns, 2 in ``ids_ent_mux`` and 16 in ``ids_bsr``. The second path starts at
-the bit window and passes ``ids_cavlc`` in the same way.
+===================================  ======================================  ========
+Run                                  Make target                             WNS (ps)
+===================================  ======================================  ========
+``ids_cavlc`` unit, large build      ``build/syn/large/cavlc/status``        293.9
+``ids_cavlc`` unit, small build      ``build/syn/small/cavlc/status``        293.9
+``ids_bsr`` unit                     ``build/syn/large/bsr/status``          1264.7
+``ids_ent_mux`` unit                 ``build/syn/large/ent_mux/status``      1565.6
+``ids_cabac`` unit                   ``build/syn/large/cabac/status``        125.6
+CAVLC loop, window to window         the unit runs above, then ``sta.tcl``   754.5
+CABAC loop, engine result to window  the unit runs above, then ``sta.tcl``   91.0
+===================================  ======================================  ========
 
-In the unit run of ``ids_cavlc`` the same logic fails the port budgets by up to
-642.2 ps (``bits.window[1]`` to ``bits.advance_len[3]``, 75 cells), the worst
-path into a register by 281.3 ps (``bits.window[1]`` to
-``u_resid.place_level_q[167]``, 82 cells) and the worst path from a register to
-a port by 252.0 ps (``u_mb.u_blkseq.phase[0]`` to ``bits.advance_len[3]``, 79
-cells). The worst path between registers of the unit has 237.5 ps of slack. The
-fix belongs in ``ids_cavlc``, which must form the advance length in fewer
-levels or register it. A unit run of the CAVLC residual pipeline, which
-replaced that logic, misses the port budgets by 66.8 ps at 5 endpoints
-(``bits.window[59]`` to ``bits.advance_len[0]``). The whole design has not been
-timed with it.
+The worst path of the ``ids_cavlc`` unit run goes from ``bits.window[63]`` to
+``bits.advance_len[3]`` and stays within the 600 ps port budgets on both sides.
+``bits.advance`` no longer depends on the window. On the worst path of the CAVLC
+loop the window leaves its register after 109.0 ps and passes ``ids_ent_mux``
+by 174.2 ps. The length leaves ``ids_ent_mux`` after 1,615.9 ps, 37 cells
+later, and reaches the window register after 2,172.1 ps, 22 cells later in
+``ids_bsr``.
 
-The CABAC loop passes with 134.5 ps in the whole design, 58 of its cells in
-``ids_cabac``. In the unit run of ``ids_cabac`` the same path, from the
-engine's result register to ``bits.advance``, has 124.1 ps of slack against
-the port budget. It is the first path to watch once wires are placed.
+The CABAC loop, from the engine's result register ``rsp_bin1`` to the window
+registers, has 91.0 ps of slack with the same unit netlists. It was 134.5 ps in
+the whole-design run of section 3, on an earlier revision of ``ids_cabac``, and
+the window logic that it passes is unchanged. It is the first path to watch
+once wires are placed.
 
 In the large build no path in ``ids_cmd``, ``ids_itq``, ``ids_ref``,
 ``ids_mci``, ``ids_ent_mux`` or the CABAC engine misses 3.0 ns, in the unit
 runs or in the whole design. In the small build the unit runs of the same
-units pass as well, and the ``ids_cavlc`` unit run fails as in the large
-build.
+units pass as well.
 
 ``ids_axi`` does not synthesize. Its write-back submodule ``u_wb``
 (``ids_axi_wb``) receives the picture interface through the modport whose

@@ -956,22 +956,21 @@ Each line gives the reason.
        ``perf-small-1920-qp*``), so the case is a worst case that the
        streams do not reach.
    * - CAVLC throughput
-     - 1.18 cycles per coefficient at QP 2, 1.30 at QP 18, 1.61 at QP 30 and
-       1.90 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
+     - 1.16 cycles per coefficient at QP 2, 1.26 at QP 18, 1.54 at QP 30 and
+       1.78 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
        of about one. Each coeff_token, each total_zeros and each header
-       element still takes a cycle of its own, which dominates where blocks
-       carry few coefficients.
+       element other than an mvd pair still takes a cycle of its own, which
+       dominates where blocks carry few coefficients.
    * - Timing closure
-     - ``make synth`` times the large build's whole design at 3.0 ns (slow
-       corner, before placement) with a worst slack of -192.3 ps. Its 148
-       failing endpoints all lie on the loop from ``ids_cavlc``
-       (``u_mb.u_blkseq.phase[0]``) through ``ids_ent_mux`` to the
-       ``ids_bsr`` bit window, and the ``ids_cavlc`` unit run misses its port
-       budgets by up to 642.2 ps. These figures predate the CAVLC residual
-       pipeline and the restructured ``ids_dbf``. A unit run of
-       ``ids_cavlc`` with the residual pipeline misses its port budget by
-       66.8 ps at five endpoints (``bits.window`` to ``bits.advance_len``);
-       the whole design has not been timed with it. ``ids_axi`` did not
+     - ``make synth`` timed the large build's whole design at 3.0 ns (slow
+       corner, before placement) on an earlier revision with a worst slack of
+       -192.3 ps, every failing endpoint on the loop from ``ids_cavlc``
+       through ``ids_ent_mux`` to the ``ids_bsr`` bit window. On this
+       revision that loop has 754.5 ps of slack and the CABAC loop 91.0 ps,
+       timed over the netlists of ``ids_bsr``, ``ids_ent_mux``,
+       ``ids_cavlc`` and ``ids_cabac`` with the other units as blackboxes
+       (implementation document, section 4). The whole design has not been
+       timed with every unit on this revision. ``ids_axi`` did not
        synthesize with its hierarchy kept, because its write-back block took
        a modport whose outputs ``ids_axi`` drives itself. The write-back block
        now takes the picture context as plain inputs, but ``make synth`` has

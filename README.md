@@ -71,10 +71,10 @@ says otherwise.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not done yet: timing closure (the CAVLC decoder's loop to the bit window
-misses 3.0 ns, and the whole design has not been timed on this revision),
-CAVLC at about one coefficient per cycle, and two damaged-stream cases that
-still differ from the reference model. The full list is in
+Not done yet: timing closure of the whole design (it has not been timed on
+this revision with every unit, and `ids_axi` has no netlist), CAVLC at about
+one coefficient per cycle, and two damaged-stream cases that still differ from
+the reference model. The full list is in
 `doc/verification.rst`, section 8.
 
 ## Measured results
@@ -99,7 +99,8 @@ measured alone.
 | Spill bytes per macroblock, small build, 640x368 / 1920x128 | none set | 1,010.1 / 924.0 | `make test-top-later` (`perf-small-*`) |
 | Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.60 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
-| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.19 / 1.31 / 1.62 / 1.91 | `make test-cavlc` |
+| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
+| Entropy loops to the bit window at 3.0 ns, ASAP7 slow corner, large build, `ids_bsr`, `ids_ent_mux`, `ids_cavlc` and `ids_cabac` netlists timed together before placement | no negative slack | CAVLC loop +754.5 ps, CABAC loop +91.0 ps | `make build/syn/large/<unit>/status`, then `syn/sta.tcl` over `ids_top` from `syn/stitch.tcl` |
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (earlier revision, before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 

@@ -386,7 +386,10 @@ The throughput of ``ids_cavlc`` on the x264 streams of ``make test-cavlc``
 
 Each coeff_token, each total_zeros and each header element other than an mvd
 pair still takes a cycle of its own, so blocks with few coefficients stay well
-above the aim of about one cycle per coefficient.
+above the aim of about one cycle per coefficient. At the top level
+``perf-cavlc-qp22`` measured 113.1 cycles per macroblock before and after these
+changes, so on that stream the rate is set by the stages behind
+``ids_cavlc``.
 
 5. Pipeline and budgets
 =======================

@@ -73,7 +73,7 @@ says otherwise.
 
 Not done yet: timing closure of the whole design (it has not been timed on
 this revision with every unit, and `ids_axi` has no netlist), CAVLC at about
-one coefficient per cycle, and two damaged-stream cases that still differ from
+one coefficient per cycle, and one damaged-stream case that still differs from
 the reference model. The full list is in
 `doc/verification.rst`, section 8.
 

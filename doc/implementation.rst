@@ -180,9 +180,9 @@ Run                                  Make target                             WNS
 ``ids_cavlc`` unit, small build      ``build/syn/small/cavlc/status``        293.9
 ``ids_bsr`` unit                     ``build/syn/large/bsr/status``          1264.7
 ``ids_ent_mux`` unit                 ``build/syn/large/ent_mux/status``      1565.6
-``ids_cabac`` unit                   ``build/syn/large/cabac/status``        125.6
+``ids_cabac`` unit                   ``build/syn/large/cabac/status``        190.2
 CAVLC loop, window to window         the unit runs above, then ``sta.tcl``   754.5
-CABAC loop, engine result to window  the unit runs above, then ``sta.tcl``   91.0
+CABAC loop, engine result to window  the unit runs above, then ``sta.tcl``   165.4
 ===================================  ======================================  ========
 
 The worst path of the ``ids_cavlc`` unit run goes from ``bits.window[63]`` to
@@ -194,9 +194,9 @@ later, and reaches the window register after 2,172.1 ps, 22 cells later in
 ``ids_bsr``.
 
 The CABAC loop, from the engine's result register ``rsp_bin1`` to the window
-registers, has 91.0 ps of slack with the same unit netlists. It was 134.5 ps in
-the whole-design run of section 3, on an earlier revision of ``ids_cabac``, and
-the window logic that it passes is unchanged. It is the first path to watch
+registers, has 165.4 ps of slack with the same unit netlists, against 134.5 ps
+in the whole-design run of section 3 on an earlier revision of ``ids_cabac``.
+The window logic that it passes is unchanged. It is the first path to watch
 once wires are placed.
 
 In the large build no path in ``ids_cmd``, ``ids_itq``, ``ids_ref``,

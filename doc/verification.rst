@@ -968,7 +968,7 @@ Each line gives the reason.
        corner, before placement) on an earlier revision with a worst slack of
        -192.3 ps, every failing endpoint on the loop from ``ids_cavlc``
        through ``ids_ent_mux`` to the ``ids_bsr`` bit window. On this
-       revision that loop has 754.5 ps of slack and the CABAC loop 91.0 ps,
+       revision that loop has 754.5 ps of slack and the CABAC loop 165.4 ps,
        timed over the netlists of ``ids_bsr``, ``ids_ent_mux``,
        ``ids_cavlc`` and ``ids_cabac`` with the other units as blackboxes
        (implementation document, section 4). The whole design has not been

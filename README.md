@@ -100,7 +100,7 @@ measured alone.
 | Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.60 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
-| Entropy loops to the bit window at 3.0 ns, ASAP7 slow corner, large build, `ids_bsr`, `ids_ent_mux`, `ids_cavlc` and `ids_cabac` netlists timed together before placement | no negative slack | CAVLC loop +754.5 ps, CABAC loop +91.0 ps | `make build/syn/large/<unit>/status`, then `syn/sta.tcl` over `ids_top` from `syn/stitch.tcl` |
+| Entropy loops to the bit window at 3.0 ns, ASAP7 slow corner, large build, `ids_bsr`, `ids_ent_mux`, `ids_cavlc` and `ids_cabac` netlists timed together before placement | no negative slack | CAVLC loop +754.5 ps, CABAC loop +165.4 ps | `make build/syn/large/<unit>/status`, then `syn/sta.tcl` over `ids_top` from `syn/stitch.tcl` |
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (earlier revision, before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 

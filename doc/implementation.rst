@@ -112,8 +112,9 @@ negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
 unit. The ``ids_cabac`` and ``ids_dbf`` figures were taken before the
 macroblock-layer context selection moved into ``ids_cabac_mbctx`` and the edge
-filter pipeline into ``ids_dbf_edge``. Every other unit was synthesized from
-the RTL as it stands.
+filter pipeline into ``ids_dbf_edge``. The ``ids_cavlc`` rows and both
+whole-design runs predate the CAVLC changes of section 4, whose own figures are
+given there. Every other unit was synthesized from the RTL as it stands.
 
 The large build is listed below.
 
@@ -164,8 +165,8 @@ the RAM wrappers. It is the largest unit of the small build for that reason.
 4. Failing paths
 ================
 
-In both builds the only unit run with negative slack is ``ids_cavlc``. Its seven
-failing endpoints are the ports ``bits.advance_len`` and ``bits.advance``,
+In the runs of section 3 the only unit with negative slack is
+``ids_cavlc``. Its seven failing endpoints are the ports ``bits.advance_len`` and ``bits.advance``,
 reached from ``bits.window`` through the CAVLC residual pipeline, and the worst
 misses by 73.3 ps. The unit run gives each of these ports 600 ps outside the
 unit, on both sides, so the path is a failure of the port budget. The same loop
@@ -183,6 +184,41 @@ In the unit run of ``ids_cabac`` the same path ends at ``bits.advance`` with
 125.6 ps against the port budget. It is the first path to watch once wires are
 placed. In the small build, with one bin per cycle, the worst path of
 ``ids_cabac`` has 541.4 ps.
+
+``ids_cavlc`` now asserts ``advance`` from the state of the parser that owns the
+window and forms the element length without validity checks (architecture
+document, section 4.8). On this revision the unit runs of the loop's units and
+a timing run of the loop across them gave the figures below. The loop run is
+the whole-design run of ``make synth`` restricted to those units. The top level
+was stitched by ``syn/stitch.tcl``, and ``syn/sta.tcl`` linked it with the
+netlists of ``ids_bsr``, ``ids_ent_mux``, ``ids_cavlc`` and ``ids_cabac`` from
+their unit runs and left the other units as blackboxes. The whole-design runs
+of section 3 predate these changes.
+
+===================================  ======================================  ========
+Run                                  Make target                             WNS (ps)
+===================================  ======================================  ========
+``ids_cavlc`` unit, large build      ``build/syn/large/cavlc/status``        293.9
+``ids_cavlc`` unit, small build      ``build/syn/small/cavlc/status``        293.9
+``ids_bsr`` unit                     ``build/syn/large/bsr/status``          1264.7
+``ids_ent_mux`` unit                 ``build/syn/large/ent_mux/status``      1565.6
+``ids_cabac`` unit                   ``build/syn/large/cabac/status``        190.2
+CAVLC loop, window to window         the unit runs above, then ``sta.tcl``   754.5
+CABAC loop, engine result to window  the unit runs above, then ``sta.tcl``   165.4
+===================================  ======================================  ========
+
+The worst path of the ``ids_cavlc`` unit run goes from ``bits.window[63]`` to
+``bits.advance_len[3]`` and stays within the 600 ps port budgets on both sides.
+``bits.advance`` no longer depends on the window. On the worst path of the CAVLC
+loop the window leaves its register after 109.0 ps and passes ``ids_ent_mux``
+by 174.2 ps. The length leaves ``ids_ent_mux`` after 1,615.9 ps, 37 cells
+later, and reaches the window register after 2,172.1 ps, 22 cells later in
+``ids_bsr``.
+
+The CABAC loop, from the engine's result register ``rsp_bin1`` to the window
+registers, has 165.4 ps of slack with the same unit netlists, against 91.1 ps
+in the large build's whole-design run of section 3, which predates these
+changes.
 
 The shift and saturation stage of ``ids_itq``, the tag compare and miss
 allocation of ``ids_ref``, the read arbitration of ``ids_axi`` and the token

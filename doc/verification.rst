@@ -958,21 +958,28 @@ Each line gives the reason.
        ``perf-small-1920-qp*``), so the case is a worst case that the
        streams do not reach.
    * - CAVLC throughput
-     - 1.18 cycles per coefficient at QP 2, 1.30 at QP 18, 1.61 at QP 30 and
-       1.90 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
+     - 1.16 cycles per coefficient at QP 2, 1.26 at QP 18, 1.54 at QP 30 and
+       1.78 at CRF 24 on the x264 streams of ``test-cavlc``, against an aim
        of about one. Each coeff_token, each total_zeros and each header
-       element still takes a cycle of its own, which dominates where blocks
-       carry few coefficients.
+       element other than an mvd pair still takes a cycle of its own, which
+       dominates where blocks carry few coefficients.
    * - Timing closure
-     - ``make synth`` fails. The ``ids_cavlc`` unit run of both builds misses
-       its port budget by 73.3 ps at seven endpoints (``bits.window`` to
-       ``bits.advance_len`` and ``bits.advance``). In the small build's whole
-       design the same CAVLC to bit window loop meets 3.0 ns with 342.1 ps,
-       and the large build's whole design meets with 91.1 ps on the CABAC to
-       bit window loop, so no path of either whole design fails. The
-       ``ids_cabac`` and ``ids_dbf`` figures predate the split into
-       ``ids_cabac_mbctx`` and ``ids_dbf_edge``. Placement and routing have
-       been run for the CABAC arithmetic engine alone (``make synth-unit``).
+     - ``make synth`` fails on the runs of this document's figures. The
+       ``ids_cavlc`` unit run of both builds, before the latest CAVLC changes,
+       missed its port budget by 73.3 ps at seven endpoints (``bits.window``
+       to ``bits.advance_len`` and ``bits.advance``). In the small build's
+       whole design the same CAVLC to bit window loop met 3.0 ns with
+       342.1 ps, and the large build's whole design met with 91.1 ps on the
+       CABAC to bit window loop, so no path of either whole design failed.
+       After the CAVLC changes the ``ids_cavlc`` unit run meets with 293.9 ps,
+       the CAVLC loop has 754.5 ps and the CABAC loop 165.4 ps, timed over the
+       netlists of ``ids_bsr``, ``ids_ent_mux``, ``ids_cavlc`` and
+       ``ids_cabac`` with the other units as blackboxes (implementation
+       document, section 4). ``make synth`` has not been run on this
+       revision as a whole. The ``ids_cabac`` and ``ids_dbf`` figures predate
+       the split into ``ids_cabac_mbctx`` and ``ids_dbf_edge``. Placement and
+       routing have been run for the CABAC arithmetic engine alone
+       (``make synth-unit``).
    * - Review of later architecture changes
      - The row spill engine with its two-burst records, MBAFF deblocking
        and its write-back order, the CAVLC residual pipeline and the

@@ -31,9 +31,10 @@ module ids_cavlc_slice
     input  logic       bit0,
     input  logic [6:0] avail,
     input  ue_t        ue,
+    input  logic [5:0] ue_len,  // of legal codes only
     input  logic       win_ok,
-    output logic       take,
-    output logic [6:0] take_len,
+    output logic       want,
+    output logic [5:0] len,
 
     // Macroblock layer
     output logic                     mb_go,
@@ -111,6 +112,8 @@ module ids_cavlc_slice
   logic                        pic_end_q;
   logic                        nb_due_q;  // neighbour request deferred
 
+  logic                        take;
+  logic                        field_ready;
   logic                        ue_trunc;
   logic                        i_slice;
   logic                        mbaff;
@@ -142,7 +145,6 @@ module ids_cavlc_slice
   // ==========================================================================
   always_comb begin
     take           = 1'b0;
-    take_len       = '0;
     slice_fail     = 1'b0;
     slice_fail_err = '0;
     mb_retire      = 1'b0;
@@ -160,14 +162,18 @@ module ids_cavlc_slice
 
       S_SLICE_START: push_start = syn_free;
 
+      // A run of zero starts the macroblock in the same cycle
       S_SKIP_RUN: begin
         if (win_ok) begin
           if (!ue.valid || ue_trunc) begin
             slice_fail                                      = 1'b1;
             slice_fail_err[ue_trunc?ERR_TRUNC : ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
+            if (bit0 && in_picture && nb_free) begin
+              mb_start_go = 1'b1;
+              nb_go       = !needs_field && !mb_hold;
+            end
           end
         end
       end
@@ -207,9 +213,8 @@ module ids_cavlc_slice
           if (avail == '0) begin
             slice_fail                = 1'b1;
             slice_fail_err[ERR_TRUNC] = 1'b1;
-          end else if ((!hold_q || syn_free) && nb_free && !mb_hold) begin
+          end else if (field_ready) begin
             take      = 1'b1;
-            take_len  = 7'd1;
             push_held = hold_q;
             nb_go     = 1'b1;
           end
@@ -232,14 +237,19 @@ module ids_cavlc_slice
     endcase
   end
 
-  assign fail     = slice_fail || mb_fail;
-  assign fail_err = mb_fail ? mb_fail_err : slice_fail_err;
-  assign rs_abort = (state_q == S_CLOSE);
+  // Window claim, from the state alone
+  assign field_ready = (!hold_q || syn_free) && nb_free && !mb_hold;
+  assign want        = (state_q == S_SKIP_RUN) || (state_q == S_FIELD && field_ready);
+  assign len         = (state_q == S_FIELD) ? 6'd1 : ue_len;
+
+  assign fail        = slice_fail || mb_fail;
+  assign fail_err    = mb_fail ? mb_fail_err : slice_fail_err;
+  assign rs_abort    = (state_q == S_CLOSE);
 
   // The macroblock layer starts with the pair flag read, or at once
-  assign mb_go    = (mb_start_go && !needs_field) || (state_q == S_FIELD && take);
-  assign mb_addr  = curr_q[MB_ADDR_W-1:0];
-  assign mb_field = (state_q == S_FIELD) ? bit0 : (mbaff && pair_field_q);
+  assign mb_go       = (mb_start_go && !needs_field) || (state_q == S_FIELD && take);
+  assign mb_addr     = curr_q[MB_ADDR_W-1:0];
+  assign mb_field    = (state_q == S_FIELD) ? bit0 : (mbaff && pair_field_q);
 
   // ==========================================================================
   // Sequencing
@@ -266,7 +276,13 @@ module ids_cavlc_slice
           else state_q <= i_slice ? S_MB_START : S_SKIP_RUN;
         end
 
-        S_SKIP_RUN: if (take) state_q <= (ue.value != '0) ? S_SKIP : S_MB_START;
+        S_SKIP_RUN: begin
+          if (take) begin
+            if (!bit0) state_q <= S_SKIP;
+            else if (mb_start_go) state_q <= needs_field ? S_FIELD : S_MB;
+            else state_q <= S_MB_START;
+          end
+        end
 
         S_SKIP: begin
           if (skip_left_q == '0) begin

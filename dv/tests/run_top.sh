@@ -11,6 +11,8 @@ only=""
 list=dv/tests/top_tests.txt
 limit=1800
 known=dv/tests/known_issues.txt
+seeds=""
+both_builds=0
 
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -19,6 +21,8 @@ while [ $# -gt 0 ]; do
     --jobs)  jobs="$2"; shift 2 ;;
     --only)  only="$2"; shift 2 ;;
     --one)   one="$2"; shift 2 ;;
+    --seeds) seeds="${2//,/ }"; shift 2 ;;
+    --both-builds) both_builds=1; shift ;;
     *) echo "run_top.sh: unknown option $1"; exit 2 ;;
   esac
 done
@@ -107,18 +111,53 @@ fi
 # ----------------------------------------------------------------------------
 # Selection and parallel run
 # ----------------------------------------------------------------------------
+# With --seeds every row runs once per seed, named NAME-sSEED, and with
+# --both-builds also on the other build, named NAME-BUILD-sSEED. Rows without
+# a simulation are left out of a sweep, and so is a row that differs from an
+# earlier one only in its seed or build. A row runs on the small build only up
+# to its width limit, and a stall row, which aims at spill traffic, only there.
 selected=()
-while read -r name set variant source size frames x264 args; do
-  case "$name" in ''|\#*) continue ;; esac
-  [[ ",$sets," == *",$set,"* ]] || continue
-  [ -n "$only" ] && [ "$name" != "$only" ] && continue
-  # Macroblocks to decode, four times as many cycles each in the small build
-  cost=1000
+declare -A swept
+add_row() {
+  local name="$1" variant="$2" source="$3" size="$4" frames="$5" x264="$6" args="$7" cost=1000
   if [[ "$size" =~ ^([0-9]+)x([0-9]+)$ ]]; then
     cost=$(( (BASH_REMATCH[1] / 16) * (BASH_REMATCH[2] / 16) * frames ))
   fi
   [ "$variant" = small ] && cost=$((cost * 4))
   selected+=("$cost $(printf '%q ' "$name" "$variant" "$source" "$size" "$frames" "$x264") $args")
+}
+while read -r name set variant source size frames x264 args; do
+  case "$name" in ''|\#*) continue ;; esac
+  [[ ",$sets," == *",$set,"* ]] || continue
+  [ -n "$only" ] && [ "$name" != "$only" ] && continue
+  if [ -z "$seeds" ]; then
+    add_row "$name" "$variant" "$source" "$size" "$frames" "$x264" "$args"
+    continue
+  fi
+  [[ " $args " == *" --scenario host-only "* ]] && continue
+  builds=$variant
+  if [ $both_builds = 1 ]; then
+    other=$([ "$variant" = large ] && echo small || echo large)
+    width=0
+    [[ "$size" =~ ^([0-9]+)x ]] && width=${BASH_REMATCH[1]}
+    if [ "$other" = large ] && [[ " $args " != *" --stall "* ]]; then
+      builds="$builds $other"
+    elif [ "$other" = small ] && [ "$width" -gt 0 ] && [ "$width" -le 2048 ]; then
+      builds="$builds $other"
+    fi
+  fi
+  plain_args=$(sed -E 's/--seed [0-9]+//g; s/ +/ /g; s/ $//' <<< "$args")
+  for build_name in $builds; do
+    key="$build_name|$source|$size|$frames|$x264|$plain_args"
+    [ -n "${swept[$key]:-}" ] && continue
+    swept[$key]=1
+    suffix=""
+    [ "$build_name" != "$variant" ] && suffix="-$build_name"
+    for seed in $seeds; do
+      add_row "$name$suffix-s$seed" "$build_name" "$source" "$size" "$frames" "$x264" \
+        "$args --seed $seed"
+    done
+  done
 done < "$list"
 
 # Longest first, so that the slowest tests do not start last

@@ -44,6 +44,11 @@ static void usage() {
       "  --allow-errors         damaged stream: error flags and concealment allowed\n"
       "  --model-status FILE    damaged stream: per-picture status expected from the model\n"
       "  --motion-write-error N SLVERR on the first co-located write of picture N\n"
+      "  --inject-error T       error responses on one picture's traffic T: spill-write,\n"
+      "                         spill-read, spill (both), writeback, colocated-read\n"
+      "  --inject-picture N     first picture that may take them (colocated-read: first B)\n"
+      "  --inject-count N       bursts answered with an error, at points drawn from the seed\n"
+      "  --inject-resp R        slverr or decerr\n"
       "  --target-cycles N      fail above N cycles per macroblock\n"
       "  --target-ref-bytes N   fail above N reference bytes per inter macroblock\n"
       "  --seed N\n");
@@ -86,6 +91,13 @@ int main(int argc, char **argv) {
     else if (arg == "--allow-errors") options.allow_errors = true;
     else if (arg == "--model-status") options.model_status_path = next();
     else if (arg == "--motion-write-error") options.motion_write_error = std::atoi(next().c_str());
+    else if (arg == "--inject-error") options.inject_traffic = next();
+    else if (arg == "--inject-picture") options.inject_picture = std::atoi(next().c_str());
+    else if (arg == "--inject-count") options.inject_count = std::atoi(next().c_str());
+    else if (arg == "--inject-resp") {
+      std::string resp    = next();
+      options.inject_resp = resp == "decerr" ? 3 : resp == "slverr" ? 2 : 0;
+    }
     else if (arg == "--target-cycles") options.target_cycles = std::atof(next().c_str());
     else if (arg == "--target-ref-bytes") options.target_ref_bytes = std::atof(next().c_str());
     else if (arg == "--ready") {
@@ -114,6 +126,20 @@ int main(int argc, char **argv) {
   if (!memory.stall.empty() && memory.stall != "w-spill" && memory.stall != "b" &&
       memory.stall != "r" && memory.stall != "ref-slots") {
     std::printf("FAIL %s: unknown stall mode %s\n", name.c_str(), memory.stall.c_str());
+    return 2;
+  }
+  const std::string &traffic = options.inject_traffic;
+  if (!traffic.empty() && traffic != "spill-write" && traffic != "spill-read" && traffic != "spill" &&
+      traffic != "writeback" && traffic != "colocated-read") {
+    std::printf("FAIL %s: unknown injection traffic %s\n", name.c_str(), traffic.c_str());
+    return 2;
+  }
+  if (!traffic.empty() && options.inject_resp == 0) {
+    std::printf("FAIL %s: injection response must be slverr or decerr\n", name.c_str());
+    return 2;
+  }
+  if (!traffic.empty() && (options.inject_count < 1 || options.inject_count > 8)) {
+    std::printf("FAIL %s: injection count must be 1 to 8\n", name.c_str());
     return 2;
   }
   if (options.queue_depth < 1 || options.queue_depth > 4) {

@@ -37,7 +37,11 @@ static void put64(std::vector<uint8_t> &block, size_t offset, uint64_t value) {
 }
 
 Host::Host(Bench &bench, const HostOptions &options)
-    : bench_(bench), report_(bench.report), options_(options), random_(options.seed * 7919 + 17) {
+    : bench_(bench),
+      report_(bench.report),
+      options_(options),
+      random_(options.seed * 7919 + 17),
+      inject_random_(options.seed * 104729 + 3) {
   slot_owner_.fill(-1);
 }
 
@@ -270,6 +274,10 @@ int Host::run() {
   bench_.memory.check = [this](const Access &access) { return check_access(access); };
   bench_.memory.on_write_address = [this](uint32_t id, uint64_t addr) { on_write_address(id, addr); };
   bench_.memory.on_write_response = [this](uint32_t id, uint64_t addr) { on_write_response(id, addr); };
+  if (!options_.inject_traffic.empty())
+    bench_.memory.respond = [this](bool write, uint32_t id, uint64_t addr, uint32_t beats) {
+      return inject_response(write, id, addr, beats);
+    };
 
   bool ok = true;
   run_expects_errors_ = options_.allow_errors;
@@ -411,6 +419,8 @@ bool Host::try_submit(int index) {
     entry.motion_base = owner.motion;
     job.listed_buffers.push_back(jobs_[picture.index].buffer);
   }
+  for (const DpbPicture &picture : dpb_.pictures())
+    if (picture.reference() && buffers_[jobs_[picture.index].buffer].tainted) job.tainted = true;
   SlotEntry &own  = job.table[slot];
   own.flags       = (random_() & 1) ? IDS_SLOT_VALID : 0;
   own.luma_base   = buffers_[buffer].luma;
@@ -422,8 +432,13 @@ bool Host::try_submit(int index) {
   // Marking and output, as if the picture were decoded now
   std::string error = dpb_.finish_picture(header, current);
   if (!error.empty()) report_.fail(format("host DPB, picture %d: %s", index, error.c_str()));
-  slot_owner_[slot]       = job_index;
-  buffers_[buffer].in_dpb = true;
+  slot_owner_[slot]        = job_index;
+  buffers_[buffer].in_dpb  = true;
+  buffers_[buffer].tainted = job.tainted;
+  if (takes_injection(index)) {
+    plan_injection(job, job_index);
+    buffers_[buffer].tainted = true;
+  }
   job.dpb_entry           = current;
   jobs_.push_back(job);
   release();
@@ -598,12 +613,16 @@ bool Host::wait_irq(bool allow_reset) {
       std::string where = job ? format("picture %d (decode order, type %c)", job->picture,
                                        job->picture >= 0 ? pictures_[job->picture].type : '-')
                               : std::string("no picture");
-      uint32_t status = bench_.apb_read(IDS_STATUS);
+      uint32_t status        = bench_.apb_read(IDS_STATUS);
+      size_t   motion_beats  = 0;
+      size_t   motion_total  = job ? job->motion_writes.size() : 0;
+      if (job)
+        for (uint8_t count : job->motion_writes) motion_beats += count ? 1 : 0;
       report_.fail(format("hang: no AXI transfer and no interrupt for %llu cycles, waiting for %s, "
-                          "%llu write-back beats landed in it, STATUS 0x%x, %d reads and %d writes "
-                          "outstanding",
+                          "%llu write-back beats and %zu of %zu co-located beats landed in it, "
+                          "STATUS 0x%x, %d reads and %d writes outstanding",
                           (unsigned long long)options_.hang_cycles, where.c_str(),
-                          (unsigned long long)writeback_beats_, status,
+                          (unsigned long long)writeback_beats_, motion_beats, motion_total, status,
                           bench_.memory.outstanding_reads(), bench_.memory.outstanding_writes()));
       return false;
     }
@@ -645,6 +664,14 @@ void Host::service_irq() {
     report_.fail(format("QUEUE_HEAD %u passed QUEUE_TAIL %d", head, tail_ & 7));
     advanced = tail_ - head_;
   }
+  bool error_expected = false;
+  for (int i = 0; i < advanced; ++i) {
+    const Job &job = jobs_[head_ - queue_base_ + i];
+    error_expected |= job.expect_axi_err || job.expect_reject;
+  }
+  if (!options_.inject_traffic.empty() && advanced && error_expected != bool(status & IDS_IRQ_PIC_ERROR))
+    report_.fail(format("IRQ_STATUS 0x%x as QUEUE_HEAD passed %d pictures, PIC_ERROR expected %s",
+                        status, advanced, error_expected ? "set" : "clear"));
   for (int i = 0; i < advanced; ++i) complete_job(jobs_[head_ - queue_base_]);
   if ((status & IDS_IRQ_PIC_ERROR) && !run_expects_errors_)
     report_.fail("PIC_ERROR raised for pictures whose records should be clean");
@@ -658,6 +685,8 @@ void Host::complete_job(Job &job) {
   check_status_record(job);
   bool clean = report_.failures().size() == failures;
   if (clean && !job.cover_name.empty()) cover(job.cover_name);
+  if (clean)
+    for (const std::string &point : job.error_covers) cover(point);
   if (clean && job.picture >= 0 && !job.expect_reject) {
     const CodedPicture &coded = pictures_[job.picture];
     cover(std::string("picture_") + coded.type);

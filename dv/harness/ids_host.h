@@ -37,6 +37,10 @@ struct HostOptions {
   bool        allow_errors       = false;  // damaged stream, the golden is the model's
   std::string model_status_path;           // damaged stream, the model's picture status
   int         motion_write_error = -1; // picture whose first motion beat gets SLVERR
+  std::string inject_traffic;          // spill-write, spill-read, spill, writeback, colocated-read
+  int         inject_picture     = 1;  // first picture that may take the errors, decode order
+  int         inject_count       = 1;  // bursts answered with an error
+  uint32_t    inject_resp        = 2;  // SLVERR, or DECERR
   double      target_cycles      = 0;  // cycles per macroblock, 0 for none
   double      target_ref_bytes   = 0;  // reference bytes per inter macroblock
 };
@@ -64,6 +68,7 @@ struct FrameBuffer {
   bool     in_dpb      = false;
   bool     output_wait = false;
   int      busy_until  = -1;  // last job that lists it
+  bool     tainted     = false;  // holds samples the injected errors left open
 };
 
 struct SlotEntry {
@@ -106,6 +111,13 @@ struct Job {
   bool     clear_frame_mbs_only = false;
   std::string cover_name;
   uint64_t spill_offset   = 0;
+
+  // Injected errors
+  bool     tainted               = false;  // refers to a tainted buffer, frame not compared
+  bool     stream_errors_allowed = false;
+  int      damaged_row           = -1;     // first macroblock row that lost spilled data
+  std::vector<uint64_t>    lost_writes;    // write-back bursts answered with an error
+  std::vector<std::string> error_covers;
 
   // Progress
   bool     status_written = false;
@@ -158,6 +170,25 @@ class Host {
   void        on_write_response(uint32_t id, uint64_t addr);
   void        check_write_coverage(Job &job);
   Job        *active_job();
+
+  // Error injection
+  struct InjectPoint {
+    bool     write  = false;
+    int      store  = 0;
+    int      row    = 0;
+    int      column = 0;
+    int      half   = 0;
+    uint64_t burst  = 0;  // write-back or co-located burst number in the picture
+    bool     hit    = false;
+  };
+  bool     injects_spill() const;
+  bool     takes_injection(int index) const;
+  void     plan_injection(Job &job, int job_index);
+  uint32_t inject_response(bool write, uint32_t id, uint64_t addr, uint32_t beats);
+  void     check_injection_reached(const Job &job);
+  void     check_injected_status(const Job &job, const uint8_t *record);
+  void     check_injected_counters();
+  bool     sample_unchecked(const Job &job, bool chroma, uint64_t column, uint64_t line) const;
 
   // Scenarios
   int  run_reject();
@@ -234,6 +265,17 @@ class Host {
   int                        last_output_poc_ = 0;
   std::vector<ModelStatus>   model_status_;
   std::array<uint64_t, 16>   model_class_pictures_{};
+
+  // Error injection
+  std::mt19937_64            inject_random_;
+  std::vector<InjectPoint>   inject_points_;
+  int                        inject_target_ = -1;  // job that takes the errors
+  int                        inject_job_    = -1;  // job the burst counts belong to
+  int                        spill_key_[2][4]{};
+  int                        spill_pass_[2][4]{};
+  uint64_t                   writeback_bursts_ = 0;
+  uint64_t                   colocated_reads_  = 0;
+  std::array<uint64_t, 16>   injected_class_pictures_{};
 };
 
 }  // namespace harness

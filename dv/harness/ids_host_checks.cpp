@@ -151,6 +151,7 @@ void Host::on_write_address(uint32_t id, uint64_t addr) {
 void Host::on_write_response(uint32_t id, uint64_t addr) {
   Job *job = active_job();
   if (id >= 0x04 || !job || addr != job->status_addr) return;
+  if (first_open_ == inject_target_) check_injection_reached(*job);
   job->status_written = true;
   job->end_cycle      = bench_.cycle;
   job->ref_beats      = bench_.memory.read_beats[3] - ref_mark_;
@@ -255,6 +256,9 @@ void Host::check_status_record(const Job &job) {
       if (get32(record, 0x04)) cover("damaged_picture_flagged");
       check_model_status(job, record);
       ignore[0x00 / 4] = ignore[0x04 / 4] = ignore[0x20 / 4] = ignore[0x24 / 4] = true;
+    } else if (job.stream_errors_allowed) {
+      check_injected_status(job, record);
+      ignore[0x00 / 4] = ignore[0x04 / 4] = ignore[0x24 / 4] = true;
     }
     for (uint32_t k = 0; k < stored; ++k) {
       const Mmco &mmco = header.mmco[k];
@@ -344,11 +348,23 @@ void Host::compare_frame(const DpbPicture &picture, const Job &job) {
     return;
   }
 
-  // Mismatches by macroblock
+  // Mismatches by macroblock, outside the samples that injected errors left open
   std::vector<int> bad_mbs;
   std::string      detail;
-  int              shown = 0;
+  int              shown     = 0;
+  uint64_t         unchecked = 0, unchecked_differ = 0;
+  bool             injected  = job.tainted || job.damaged_row >= 0 || !job.lost_writes.empty();
   auto             check = [&](size_t index, int x, int y, const char *plane, int mb_size) {
+    if (injected) {
+      bool     chroma = mb_size == 8;
+      uint64_t column = chroma ? uint64_t(2 * (x + left / 2) + (plane[1] == 'r')) : uint64_t(x + left);
+      uint64_t line   = uint64_t(y + (chroma ? top / 2 : top));
+      if (sample_unchecked(job, chroma, column, line)) {
+        unchecked++;
+        if (actual[index] != golden[index]) unchecked_differ++;
+        return;
+      }
+    }
     if (actual[index] == golden[index]) return;
     int mb_x = (x + (mb_size == 16 ? left : left / 2)) / mb_size;
     int mb_y = (y + (mb_size == 16 ? top : top / 2)) / mb_size;
@@ -367,6 +383,11 @@ void Host::compare_frame(const DpbPicture &picture, const Job &job) {
       check(luma_size + size_t(y) * (width / 2) + x, x, y, "Cb", 8);
       check(luma_size + luma_size / 4 + size_t(y) * (width / 2) + x, x, y, "Cr", 8);
     }
+  if (injected)
+    report_.info(format("output frame %d (picture %d): %llu of %zu samples not compared, left open "
+                        "by the injected errors, %llu of them differ from the golden decode",
+                        output, job.picture, (unsigned long long)unchecked, frame,
+                        (unsigned long long)unchecked_differ));
   if (!bad_mbs.empty())
     report_.fail(format("output frame %d (picture %d, type %c, POC %d): %zu of %u MBs differ from "
                         "the golden decode%s",
@@ -418,11 +439,13 @@ bool Host::final_checks() {
     uint64_t expected = c == IDS_ERR_AXI ? bench_.memory.error_responses - error_mark_ : 0;
     bool     stream_error = c != IDS_ERR_AXI && c != IDS_ERR_REJECT;
     if (options_.allow_errors && stream_error) continue;
+    if (!options_.inject_traffic.empty() && c <= IDS_ERR_RANGE) continue;
     if (value != expected)
       report_.fail(format("ERR_COUNT%u reads %u, expected %llu", c, value,
                           (unsigned long long)expected));
   }
   check_model_counters();
+  check_injected_counters();
   if (status != IDS_STATUS_QUEUE_EMPTY)
     report_.fail(format("STATUS 0x%08x at the end, expected idle and empty (0x8)", status));
   if (head != (uint32_t(tail_) & IDS_QUEUE_COUNT_MASK))

@@ -384,6 +384,7 @@ void AxiMemory::clock() {
     burst.beats = sampled_.arlen + 1;
     burst.ready = cycle + latency();
     burst.resp  = error_resp(burst.addr, burst.beats, false);
+    if (!burst.resp && respond) burst.resp = respond(false, burst.id, burst.addr, burst.beats);
     if (burst.resp) error_responses++;
     reads_[burst.id].push_back(burst);
     reads_outstanding_++;
@@ -419,6 +420,7 @@ void AxiMemory::clock() {
     burst.addr  = sampled_.awaddr;
     burst.beats = sampled_.awlen + 1;
     burst.resp  = error_resp(burst.addr, burst.beats, true);
+    if (!burst.resp && respond) burst.resp = respond(true, burst.id, burst.addr, burst.beats);
     if (burst.resp) error_responses++;
     writes_.push_back(burst);
     writes_outstanding_++;

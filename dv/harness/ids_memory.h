@@ -120,6 +120,9 @@ class AxiMemory {
 
   AccessCheck             check;
   std::vector<ErrorRange> error_ranges;
+  // Response of a burst outside every error range, asked when AR or AW is
+  // accepted: 0 for OKAY, 2 for SLVERR, 3 for DECERR
+  std::function<uint32_t(bool write, uint32_t id, uint64_t addr, uint32_t beats)> respond;
   std::function<void(uint32_t id, uint64_t addr)> on_write_address;
   std::function<void(uint32_t id, uint64_t addr)> on_write_response;
 

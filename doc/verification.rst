@@ -216,6 +216,56 @@ Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
 dropped.
 
+Error responses can also be aimed at one picture's decode traffic with
+``--inject-error``. The picture is the first at or after ``--inject-picture``
+(for co-located reads, the first B picture from there), and
+``--inject-count`` bursts of it are answered with ``--inject-resp`` (SLVERR or
+DECERR) at points drawn from the seed. The kinds of traffic are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Traffic
+     - Burst that gets the error
+   * - ``spill-write``, ``spill-read``, ``spill``
+     - the spill write or read (``spill`` alternates, writes first) that
+       carries the record of a drawn store, record row and column, and for
+       the deblocking store the first or second burst. The testbench counts the
+       passes of each store over the row from the addresses, a pass starting
+       where a burst's column does not lie beyond the last one, and checks
+       that each store made HEIGHT_MBS - 1 passes each way in the picture
+   * - ``writeback``
+     - a drawn write-back burst of the picture, in the order of its AW,
+       among the 24 x HEIGHT_MBS x ceil(WIDTH_MBS / 4) bursts a picture makes
+   * - ``colocated-read``
+     - one of the first eight co-located read bursts of the picture, by
+       number
+
+The checks of an injected picture follow the Interface Specification,
+section 10.2. The picture completes with a status record, its interrupt
+sets PIC_ERROR and no other interrupt does, RESULT has ERROR set and
+ERR_FLAGS has AXI set. After write-back and co-located errors ERR_FLAGS is
+AXI alone and CONCEALED is zero. After spill errors the stream classes
+(TRUNC, SYNTAX, MB_COUNT, CABAC_TERM and RANGE) may also be set, because the
+entropy decoder then works from zeroed or stale neighbour context, and
+CONCEALED must be zero unless one of them is. ERR_COUNT5 must equal the
+number of error responses, and a stream class counts at least once per
+picture that reported it and zero when none did. Every other check of
+section 3.2 stays on, write coverage, addresses and the end-of-run state
+included, and every drawn point must be reached before the picture's status
+write, or the test fails.
+
+Frames are compared except for the samples that the errors leave open.
+In a picture with spill errors these are the macroblock rows from the
+lowest record row that took an error, because that row's deblocked bottom
+lines and every later row depend on the record. After a write-back error they
+are the 64 bytes of each burst whose data the model dropped. A B picture with
+co-located read errors is not compared. A later picture that refers to a
+picture with open samples is not compared either, so the rows inject into a
+picture that an IDR picture follows or that no later picture refers to, and
+the pictures after it show that decoding recovers bit-exactly.
+
 3.2 Checks
 ----------
 
@@ -567,6 +617,30 @@ also runs every check of section 3.
        cycles in, with spill reads and writes in flight, then a clean decode
      - default
      - R4, Rst, F7
+   * - ``spill-err-w-1920``, ``spill-err-r-2048``, ``spill-err-rw-1920``,
+       ``spill-err-rw-2048``
+     - error responses on the row spill traffic of the small build at 1920
+       and 2048 wide (section 3.1): two spill writes with SLVERR under
+       CAVLC, two spill reads with DECERR under CABAC, and two writes and two
+       reads in the last P picture under CABAC, each in a P picture that an
+       IDR picture follows, and two writes or reads with DECERR in the first
+       I picture, whose P picture is not compared and whose following IDR
+       picture is
+     - default
+     - R6, R4, R3
+   * - ``wb-err``, ``wb-err-1920``
+     - error responses on three write-back bursts of a P picture at 96x64
+       (large build) and on four of a spilling P picture at 1920 wide (small
+       build, DECERR), every other sample compared
+     - default
+     - R6, R3
+   * - ``col-err-temporal``, ``col-err-spatial``
+     - error responses on two co-located reads of a non-reference B
+       picture under temporal direct (large build) and spatial direct
+       (small build, DECERR); the B picture itself is not compared, every
+       reference read must still land in a reference buffer
+     - default
+     - R6, R3, Inv3
    * - ``reject``, ``reject-small``
      - every set-up check of the Interface Specification, section 5.2, alone
        and two together, error responses on the parameter block and DPB
@@ -889,6 +963,10 @@ the runner checks against is ``dv/tests/cover_points.txt``.
      - the register run passed
    * - ``axi_write_error_flagged``
      - a picture with a write error response reported it as specified
+   * - ``spill_write_error_flagged``, ``spill_read_error_flagged``,
+       ``writeback_error_flagged``, ``colocated_read_error_flagged``
+     - a picture that took an injected error on that traffic passed its
+       status checks
    * - ``damaged_picture_flagged``
      - a picture of a damaged stream completed with an error flag
    * - ``damaged_picture_concealed``
@@ -927,12 +1005,24 @@ Each line gives the reason.
        stop making progress in a damaged picture, with every macroblock out
        and one partition marker missing. The cause was not found, so the
        same can happen in a damaged spilling picture.
-   * - Spill error responses
-     - An AXI error on a spill burst is flagged and counted like any other
-       and the burst counts as done, so the picture completes. No top-level
-       test injects one, because the stale neighbour data that follows makes
-       the frames differ from ffmpeg's and the harness has no mode that
-       checks such a picture without its frames.
+   * - ``spill-err-rw-1920``
+     - Hangs in picture 2, a P picture of 120x4 macroblocks under CABAC,
+       after the third of its four injected errors, SLVERR on the spill
+       write of the entropy context store (store 1) that carries record row
+       0, columns 100 to 103. Every write-back beat of the picture lands,
+       then no AXI transfer follows for 100,000 cycles, nothing is
+       outstanding, STATUS reads 0x101 and no status record is written.
+       With the first two errors only (``--inject-count 2``) the run passes.
+       ``ids_axi`` or the entropy decoder's handling of the stale context is
+       the suspect. Not yet analysed.
+   * - Error responses in damaged pictures
+     - The injected spill errors of ``spill-err-*`` leave the frames from
+       the first damaged row open (section 3.1), and the rows draw their
+       points from one seed each, so a row whose lowest damaged row is 0
+       compares nothing of that picture. Status records, counters, write
+       coverage, the address checks and the pictures that follow are
+       checked in every case. Errors on the status record write and on
+       stream reads are not injected.
    * - Two-burst spill records
      - The deblocking record of 17 beats is the only record that travels
        as two bursts. Its path is tested at the top level only
@@ -944,9 +1034,11 @@ Each line gives the reason.
        trips per column each way. On ``perf-small-1920-qp26`` the I and P
        pictures took 437.5 and 437.7 cycles per macroblock at the harness's
        fixed 200-cycle latency, against 251.5 and 282.3 with the 9-beat
-       record, which fits that bound; the 600-cycle target is still met. No
-       top-level test holds the two bursts of one record apart with an AXI
-       error.
+       record, which fits that bound; the 600-cycle target is still met.
+       ``spill-err-rw-1920`` answers the second read burst of a deblocking
+       record with SLVERR and ``spill-err-rw-2048`` the second write burst of
+       one with DECERR, each with the first burst of the record answered
+       normally.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against

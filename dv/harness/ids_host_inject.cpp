@@ -171,6 +171,17 @@ uint32_t Host::inject_response(bool write, uint32_t id, uint64_t addr, uint32_t 
 // ----------------------------------------------------------------------------
 // Called at the status write's B response of the picture that took the errors
 void Host::check_injection_reached(const Job &job) {
+  // The row of each injected record is taken from the pass count, so every
+  // store must have passed over the row once per row but the last
+  if (injects_spill() && inject_job_ == inject_target_) {
+    for (int way = 0; way < 2; ++way)
+      for (int store = 0; store < kSpillStores; ++store)
+        if (spill_pass_[way][store] != int(job.height_mbs) - 2)
+          report_.fail(format("picture %d: spill %s of store %d made %d passes over the row, expected "
+                              "%u",
+                              job.picture, way ? "writes" : "reads", store, spill_pass_[way][store] + 1,
+                              job.height_mbs - 1));
+  }
   for (const InjectPoint &point : inject_points_) {
     if (point.hit) continue;
     if (injects_spill())

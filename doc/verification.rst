@@ -212,6 +212,16 @@ and ``bframes-spatial-s2`` hung in a B picture on the co-located prefetch in
 ``ids_mbp``, and ``weightb-implicit-s4`` and ``-s5`` stopped at cycle 1 on
 the ``ids_bsr`` checker before the checkers waited for reset.
 
+A seed sweep is run with ``dv/tests/run_top.sh --seeds 2,3,4,5
+--both-builds``. Every row of the selected sets runs once per seed, named
+``NAME-sSEED``, and also on the other build where the row allows it, named
+``NAME-BUILD-sSEED``. A row runs on the small build only up to 2,048 pixels
+wide, and a row that aims stalls or errors at spill traffic runs there only.
+Rows without a simulation are left out, and a row that differs from an
+earlier one only in its seed or build runs once. A sweep run that fails
+becomes a row of the full set under its sweep name. Section 8 gives the
+sweeps run on this revision.
+
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
 dropped.
@@ -1005,16 +1015,24 @@ Each line gives the reason.
        stop making progress in a damaged picture, with every macroblock out
        and one partition marker missing. The cause was not found, so the
        same can happen in a damaged spilling picture.
-   * - ``spill-err-rw-1920``
-     - Hangs in picture 2, a P picture of 120x4 macroblocks under CABAC,
-       after the third of its four injected errors, SLVERR on the spill
-       write of the entropy context store (store 1) that carries record row
-       0, columns 100 to 103. Every write-back beat of the picture lands,
-       then no AXI transfer follows for 100,000 cycles, nothing is
-       outstanding, STATUS reads 0x101 and no status record is written.
-       With the first two errors only (``--inject-count 2``) the run passes.
-       ``ids_axi`` or the entropy decoder's handling of the stale context is
-       the suspect. Not yet analysed.
+   * - ``spill-err-rw-1920``, ``spill-err-w-1920-s4``,
+       ``spill-err-r-2048-s4``
+     - Every run that answers a spill burst of the entropy context store
+       (store 1) with an error hangs at the end of that picture, whether the
+       burst is a write or a read, under CAVLC and CABAC, with SLVERR and
+       DECERR. Every write-back beat and every co-located record beat of the
+       picture lands and has its B response, then no AXI transfer follows
+       for 100,000 cycles, nothing is outstanding, STATUS reads 0x101 and
+       no status record is written. ``spill-err-rw-1920`` (P picture 2 of
+       120x4 macroblocks, CABAC) hangs after SLVERR on the write of record
+       row 0, columns 100 to 103, and passes when only its first two
+       errors, on stores 2 and 3, are injected (``--inject-count 2``).
+       ``spill-err-w-1920-s4`` (CAVLC) hangs after SLVERR on the write of
+       record row 0, column 87, and ``spill-err-r-2048-s4`` (CABAC) after
+       DECERR on the read of record row 0, column 55. Errors on stores 0, 2
+       and 3 alone passed in every run. The completion of the entropy
+       context store's spill client in ``ids_axi``, or the entropy side's
+       end of picture after it, is the suspect. Not yet analysed.
    * - Error responses in damaged pictures
      - The injected spill errors of ``spill-err-*`` leave the frames from
        the first damaged row open (section 3.1), and the rows draw their

@@ -115,7 +115,8 @@ fi
 # --both-builds also on the other build, named NAME-BUILD-sSEED. Rows without
 # a simulation are left out of a sweep, and so is a row that differs from an
 # earlier one only in its seed or build. A row runs on the small build only up
-# to its width limit, and a stall row, which aims at spill traffic, only there.
+# to its width limit, and a row that aims stalls or errors at spill traffic
+# only there.
 selected=()
 declare -A swept
 add_row() {
@@ -140,7 +141,8 @@ while read -r name set variant source size frames x264 args; do
     other=$([ "$variant" = large ] && echo small || echo large)
     width=0
     [[ "$size" =~ ^([0-9]+)x ]] && width=${BASH_REMATCH[1]}
-    if [ "$other" = large ] && [[ " $args " != *" --stall "* ]]; then
+    if [ "$other" = large ] && [[ " $args " != *" --stall "* ]] &&
+       [[ " $args " != *" --inject-error spill"* ]]; then
       builds="$builds $other"
     elif [ "$other" = small ] && [ "$width" -gt 0 ] && [ "$width" -le 2048 ]; then
       builds="$builds $other"

@@ -31,7 +31,8 @@ module ids_mbp_nbctx
     ST_DIV,
     ST_POS,
     ST_GAP,
-    ST_PUSH
+    ST_PUSH,
+    ST_TAIL
   } state_e;
 
   // ==========================================================================
@@ -136,6 +137,7 @@ module ids_mbp_nbctx
   logic       [               MB_Y_W:0] pair_rows;
   logic                                 past_end;
   logic                                 spill_mode;
+  logic                                 tail_fill;
 
   assign width = params.width_mbs;
   assign syn_fire = syn.valid && syn.ready;
@@ -147,12 +149,17 @@ module ids_mbp_nbctx
   assign past_end = ((MB_Y_W + 1)'(pos_y) >= pair_rows);
   assign spill_mode = SMALL && (width > (MB_X_W + 1)'(line_store_mbs(SMALL)));
 
+  // Pairs concealed after the last slice's error are filled in before the
+  // picture end passes, or the spill engine would wait for their records.
+  assign tail_fill = spill_mode && !past_end && (syn.kind == SYN_PIC_END);
+
   assign syn.ready = (state == ST_IDLE) &&
-      ((syn.kind == SYN_SLICE_START) || (tok_ready && line_wr_ready));
+      ((syn.kind == SYN_SLICE_START) || (tok_ready && line_wr_ready && !tail_fill));
 
   // Pairs that no slice covered take an empty store entry, so the store sees
   // every column of a row in order.
-  assign gap_wr = (state == ST_GAP) && (pos_pair != first_pair) && !past_end && line_wr_ready;
+  assign gap_wr = (((state == ST_GAP) && (pos_pair != first_pair)) || (state == ST_TAIL)) &&
+      !past_end && line_wr_ready;
   assign pos_step = (syn_mb && (!mbaff || mb_bottom)) || gap_wr;
 
   always_ff @(posedge clk) begin
@@ -195,6 +202,8 @@ module ids_mbp_nbctx
             div_quot   <= '0;
             div_step   <= ($clog2(DIV_STEPS + 1))'(DIV_STEPS);
             state      <= ST_DIV;
+          end else if (syn.valid && tail_fill) begin
+            state <= ST_TAIL;
           end
         end
 
@@ -230,6 +239,10 @@ module ids_mbp_nbctx
           if (tok_ready) state <= ST_IDLE;
         end
 
+        ST_TAIL: begin
+          if (past_end) state <= ST_IDLE;
+        end
+
         default: state <= ST_IDLE;
       endcase
     end
@@ -255,8 +268,8 @@ module ids_mbp_nbctx
     end
   end
 
-  assign tok_valid = ((state == ST_IDLE) && syn.valid && (syn.kind != SYN_SLICE_START)) ||
-      (state == ST_PUSH);
+  assign tok_valid = ((state == ST_IDLE) && syn.valid && (syn.kind != SYN_SLICE_START) &&
+      !tail_fill) || (state == ST_PUSH);
 
   always_comb begin
     tok         = '0;

@@ -266,6 +266,12 @@ section 3.2 stays on, write coverage, addresses and the end-of-run state
 included, and every drawn point must be reached before the picture's status
 write, or the test fails.
 
+``--truncate-picture N`` cuts the last slice of picture N to
+``--truncate-percent`` (30) percent of its bytes. The picture must complete
+with a stream class flagged, no other class and at least one concealed
+macroblock, its frame and the pictures that refer to it are not compared,
+and the counters are checked as after spill errors.
+
 Frames are compared except for the samples that the errors leave open.
 In a picture with spill errors these are the macroblock rows from the
 lowest record row that took an error, because that row's deblocked bottom
@@ -651,6 +657,14 @@ also runs every check of section 3.
        reference read must still land in a reference buffer
      - default
      - R6, R3, Inv3
+   * - ``trunc-p-1920``, ``trunc-i-1920``, ``trunc-p-256``
+     - the last slice of one picture cut to 30 percent (section 3.1), CAVLC,
+       small build: a P picture and an I picture 1920 wide, which spill
+       their line stores, and a P picture 256 wide, which does not. The
+       picture completes with TRUNC or another stream class and concealed
+       macroblocks, and the IDR picture after it matches
+     - default
+     - R6, R4
    * - ``reject``, ``reject-small``
      - every set-up check of the Interface Specification, section 5.2, alone
        and two together, error responses on the parameter block and DPB
@@ -1015,24 +1029,34 @@ Each line gives the reason.
        stop making progress in a damaged picture, with every macroblock out
        and one partition marker missing. The cause was not found, so the
        same can happen in a damaged spilling picture.
-   * - ``spill-err-rw-1920``, ``spill-err-w-1920-s4``,
-       ``spill-err-r-2048-s4``
-     - Every run that answers a spill burst of the entropy context store
-       (store 1) with an error hangs at the end of that picture, whether the
-       burst is a write or a read, under CAVLC and CABAC, with SLVERR and
-       DECERR. Every write-back beat and every co-located record beat of the
-       picture lands and has its B response, then no AXI transfer follows
-       for 100,000 cycles, nothing is outstanding, STATUS reads 0x101 and
-       no status record is written. ``spill-err-rw-1920`` (P picture 2 of
-       120x4 macroblocks, CABAC) hangs after SLVERR on the write of record
-       row 0, columns 100 to 103, and passes when only its first two
-       errors, on stores 2 and 3, are injected (``--inject-count 2``).
-       ``spill-err-w-1920-s4`` (CAVLC) hangs after SLVERR on the write of
-       record row 0, column 87, and ``spill-err-r-2048-s4`` (CABAC) after
-       DECERR on the read of record row 0, column 55. Errors on stores 0, 2
-       and 3 alone passed in every run. The completion of the entropy
-       context store's spill client in ``ids_axi``, or the entropy side's
-       end of picture after it, is the suspect. Not yet analysed.
+   * - ``trunc-p-1920``
+     - A P picture of 120x4 macroblocks on the small build (CAVLC, picture 1
+       of the stream) whose slice is cut to 30 percent of its bytes hangs
+       at its end. Every write-back beat and every co-located record beat of
+       the picture lands and has its B response, then no AXI transfer
+       follows for 100,000 cycles, nothing is outstanding, STATUS reads
+       0x101 and no status record is written. The same cut in the I picture
+       (``trunc-i-1920``, 344 macroblocks concealed as mid-grey) and in a P
+       picture of 16 columns, which makes no spill access (``trunc-p-256``,
+       47 macroblocks concealed from the reference), completes with TRUNC.
+       Concealment from a reference in a picture that spills its line
+       stores is the suspect, which the item on spill order above already
+       feared. Not yet analysed.
+   * - ``spill-err-rw-1920``, ``spill-err-rw-1920-s4``,
+       ``spill-err-w-1920-s4``, ``spill-err-r-2048-s4``
+     - Hang as ``trunc-p-1920`` does, each in a P picture after an error on
+       a spill burst of the entropy context store (store 1) that carries
+       record row 0: a write with SLVERR under CABAC (``spill-err-rw-1920``,
+       columns 100 to 103, and ``spill-err-rw-1920-s4``, column 87) and under CAVLC (``spill-err-w-1920-s4``, column 87), and
+       a read with DECERR under CABAC (``spill-err-r-2048-s4``, column 55).
+       ``spill-err-rw-1920`` passes with only its first two errors, on
+       stores 2 and 3 (``--inject-count 2``). The same store 1 write in the
+       I picture passes without any sample differing, and a store 1 read of
+       record row 2 in a P picture (``spill-err-rw-1920-s2`` of the sweep)
+       passes with SYNTAX flagged and 31 macroblocks concealed in the last
+       row. The stale or zeroed entropy context presumably makes the P
+       picture conceal from row 1 on, which then hangs as above. Not yet
+       analysed.
    * - Error responses in damaged pictures
      - The injected spill errors of ``spill-err-*`` leave the frames from
        the first damaged row open (section 3.1), and the rows draw their

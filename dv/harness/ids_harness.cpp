@@ -49,6 +49,8 @@ static void usage() {
       "  --inject-picture N     first picture that may take them (colocated-read: first B)\n"
       "  --inject-count N       bursts answered with an error, at points drawn from the seed\n"
       "  --inject-resp R        slverr or decerr\n"
+      "  --truncate-picture N   cut the last slice of picture N short, frame not compared\n"
+      "  --truncate-percent P   share of that slice's bytes kept\n"
       "  --target-cycles N      fail above N cycles per macroblock\n"
       "  --target-ref-bytes N   fail above N reference bytes per inter macroblock\n"
       "  --seed N\n");
@@ -93,6 +95,8 @@ int main(int argc, char **argv) {
     else if (arg == "--motion-write-error") options.motion_write_error = std::atoi(next().c_str());
     else if (arg == "--inject-error") options.inject_traffic = next();
     else if (arg == "--inject-picture") options.inject_picture = std::atoi(next().c_str());
+    else if (arg == "--truncate-picture") options.truncate_picture = std::atoi(next().c_str());
+    else if (arg == "--truncate-percent") options.truncate_percent = std::atoi(next().c_str());
     else if (arg == "--inject-count") options.inject_count = std::atoi(next().c_str());
     else if (arg == "--inject-resp") {
       std::string resp    = next();
@@ -140,6 +144,10 @@ int main(int argc, char **argv) {
   }
   if (!traffic.empty() && (options.inject_count < 1 || options.inject_count > 8)) {
     std::printf("FAIL %s: injection count must be 1 to 8\n", name.c_str());
+    return 2;
+  }
+  if (options.truncate_percent < 0 || options.truncate_percent > 99) {
+    std::printf("FAIL %s: the share of a cut slice must be 0 to 99 percent\n", name.c_str());
     return 2;
   }
   if (options.queue_depth < 1 || options.queue_depth > 4) {

@@ -74,6 +74,7 @@ bool Host::load_stream() {
           pictures_.push_back(picture);
         }
         CodedPicture &picture = pictures_.back();
+        picture.last_slice    = picture.bytes.size();
         picture.bytes.insert(picture.bytes.end(), stream_.begin() + nal.start,
                              stream_.begin() + nal.end);
         picture.slices.push_back(header);
@@ -92,6 +93,13 @@ bool Host::load_stream() {
   }
   if (options_.max_pictures > 0 && int(pictures_.size()) > options_.max_pictures)
     pictures_.resize(options_.max_pictures);
+  if (options_.truncate_picture >= 0 && options_.truncate_picture < int(pictures_.size())) {
+    CodedPicture &picture = pictures_[size_t(options_.truncate_picture)];
+    size_t        length  = picture.bytes.size() - picture.last_slice;
+    picture.bytes.resize(picture.last_slice + length * size_t(options_.truncate_percent) / 100);
+    report_.info(format("picture %d: last slice cut from %zu to %zu bytes", options_.truncate_picture,
+                        length, picture.bytes.size() - picture.last_slice));
+  }
 
   const Sps &sps = pictures_[0].sps;
   if (sps.chroma_format_idc != 1 || sps.bit_depth_luma != 8 || sps.bit_depth_chroma != 8) {
@@ -439,6 +447,13 @@ bool Host::try_submit(int index) {
     plan_injection(job, job_index);
     buffers_[buffer].tainted = true;
   }
+  if (index == options_.truncate_picture) {
+    job.tainted               = true;
+    job.stream_errors_allowed = true;
+    job.expect_stream_error   = true;
+    run_expects_errors_       = true;
+    buffers_[buffer].tainted  = true;
+  }
   job.dpb_entry           = current;
   jobs_.push_back(job);
   release();
@@ -667,9 +682,9 @@ void Host::service_irq() {
   bool error_expected = false;
   for (int i = 0; i < advanced; ++i) {
     const Job &job = jobs_[head_ - queue_base_ + i];
-    error_expected |= job.expect_axi_err || job.expect_reject;
+    error_expected |= job.expect_axi_err || job.expect_reject || job.expect_stream_error;
   }
-  if (!options_.inject_traffic.empty() && advanced && error_expected != bool(status & IDS_IRQ_PIC_ERROR))
+  if (injects_errors() && advanced && error_expected != bool(status & IDS_IRQ_PIC_ERROR))
     report_.fail(format("IRQ_STATUS 0x%x as QUEUE_HEAD passed %d pictures, PIC_ERROR expected %s",
                         status, advanced, error_expected ? "set" : "clear"));
   for (int i = 0; i < advanced; ++i) complete_job(jobs_[head_ - queue_base_]);

@@ -41,6 +41,8 @@ struct HostOptions {
   int         inject_picture     = 1;  // first picture that may take the errors, decode order
   int         inject_count       = 1;  // bursts answered with an error
   uint32_t    inject_resp        = 2;  // SLVERR, or DECERR
+  int         truncate_picture   = -1; // picture whose last slice is cut short
+  int         truncate_percent   = 30; // share of that slice's bytes kept
   double      target_cycles      = 0;  // cycles per macroblock, 0 for none
   double      target_ref_bytes   = 0;  // reference bytes per inter macroblock
 };
@@ -56,6 +58,7 @@ struct ModelStatus {
 struct CodedPicture {
   std::vector<uint8_t>     bytes;  // slice NAL units, Annex B
   std::vector<SliceHeader> slices;
+  size_t                   last_slice = 0;  // offset of the last slice NAL unit in bytes
   Sps                      sps;
   Pps                      pps;
   char                     type = 'I';
@@ -115,6 +118,7 @@ struct Job {
   // Injected errors
   bool     tainted               = false;  // refers to a tainted buffer, frame not compared
   bool     stream_errors_allowed = false;
+  bool     expect_stream_error   = false;  // slice cut short: a stream class must be flagged
   int      damaged_row           = -1;     // first macroblock row that lost spilled data
   std::vector<uint64_t>    lost_writes;    // write-back bursts answered with an error
   std::vector<std::string> error_covers;
@@ -182,6 +186,9 @@ class Host {
     bool     hit    = false;
   };
   bool     injects_spill() const;
+  bool     injects_errors() const {
+    return !options_.inject_traffic.empty() || options_.truncate_picture >= 0;
+  }
   bool     takes_injection(int index) const;
   void     plan_injection(Job &job, int job_index);
   uint32_t inject_response(bool write, uint32_t id, uint64_t addr, uint32_t beats);

@@ -439,7 +439,7 @@ bool Host::final_checks() {
     uint64_t expected = c == IDS_ERR_AXI ? bench_.memory.error_responses - error_mark_ : 0;
     bool     stream_error = c != IDS_ERR_AXI && c != IDS_ERR_REJECT;
     if (options_.allow_errors && stream_error) continue;
-    if (!options_.inject_traffic.empty() && c <= IDS_ERR_RANGE) continue;
+    if (injects_errors() && c <= IDS_ERR_RANGE) continue;
     if (value != expected)
       report_.fail(format("ERR_COUNT%u reads %u, expected %llu", c, value,
                           (unsigned long long)expected));

@@ -207,12 +207,16 @@ void Host::check_injected_status(const Job &job, const uint8_t *record) {
   if (result != (IDS_RESULT_DONE | IDS_RESULT_ERROR))
     report_.fail(format("picture %d status record RESULT 0x%08x, expected DONE and ERROR", job.picture,
                         result));
-  if (!(flags & (1u << IDS_ERR_AXI)))
+  uint32_t allowed = kStreamClasses | (job.expect_axi_err ? 1u << IDS_ERR_AXI : 0);
+  if (job.expect_axi_err && !(flags & (1u << IDS_ERR_AXI)))
     report_.fail(format("picture %d status record ERR_FLAGS 0x%08x lacks AXI", job.picture, flags));
-  if (flags & ~(kStreamClasses | 1u << IDS_ERR_AXI))
-    report_.fail(format("picture %d status record ERR_FLAGS 0x%08x holds a class other than AXI and "
-                        "the stream classes",
-                        job.picture, flags));
+  if (job.expect_stream_error && (!(flags & kStreamClasses) || concealed == 0))
+    report_.fail(format("picture %d, its last slice cut short: ERR_FLAGS 0x%08x and CONCEALED %u, "
+                        "expected a stream class and concealed macroblocks",
+                        job.picture, flags, concealed));
+  if (flags & ~allowed)
+    report_.fail(format("picture %d status record ERR_FLAGS 0x%08x holds a class outside 0x%03x",
+                        job.picture, flags, allowed));
   if (!(flags & kStreamClasses) && concealed)
     report_.fail(format("picture %d status record CONCEALED %u with no stream error flagged",
                         job.picture, concealed));
@@ -222,15 +226,14 @@ void Host::check_injected_status(const Job &job, const uint8_t *record) {
   for (uint32_t c = 0; c < IDS_NUM_ERR; ++c)
     if (flags & (1u << c)) ++injected_class_pictures_[c];
   if (flags & kStreamClasses)
-    report_.info(format("picture %d reports ERR_FLAGS 0x%03x and %u concealed macroblocks after the "
-                        "spill error",
-                        job.picture, flags, concealed));
+    report_.info(format("picture %d reports ERR_FLAGS 0x%03x and %u concealed macroblocks", job.picture,
+                        flags, concealed));
 }
 
 // A stream class that no picture reported counts zero, one that pictures
 // reported counts at least once per picture
 void Host::check_injected_counters() {
-  if (options_.inject_traffic.empty()) return;
+  if (!injects_errors()) return;
   for (uint32_t c = 0; c < IDS_NUM_ERR; ++c) {
     if (!(kStreamClasses & (1u << c))) continue;
     uint32_t value    = bench_.apb_read(IDS_ERR_COUNT(c));

@@ -1039,9 +1039,11 @@ Each line gives the reason.
        (``trunc-i-1920``, 344 macroblocks concealed as mid-grey) and in a P
        picture of 16 columns, which makes no spill access (``trunc-p-256``,
        47 macroblocks concealed from the reference), completes with TRUNC.
-       Concealment from a reference in a picture that spills its line
-       stores is the suspect, which the item on spill order above already
-       feared. Not yet analysed.
+       Cut to 90 percent, the P picture conceals 32 macroblocks of its last
+       row, whose records are not spilled, and completes. Cut to 60
+       percent, it hangs as well. Concealment from a reference in a
+       macroblock row whose line stores are spilled is the suspect, which
+       the item on spill order above already feared. Not yet analysed.
    * - ``spill-err-rw-1920``, ``spill-err-rw-1920-s4``,
        ``spill-err-w-1920-s4``, ``spill-err-r-2048-s4``
      - Hang as ``trunc-p-1920`` does, each in a P picture after an error on

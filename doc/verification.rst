@@ -219,8 +219,39 @@ A seed sweep is run with ``dv/tests/run_top.sh --seeds 2,3,4,5
 wide, and a row that aims stalls or errors at spill traffic runs there only.
 Rows without a simulation are left out, and a row that differs from an
 earlier one only in its seed or build runs once. A sweep run that fails
-becomes a row of the full set under its sweep name. Section 8 gives the
-sweeps run on this revision.
+becomes a row of the full set under its sweep name.
+
+The sweeps run on this revision are listed below, each with ``--jobs 1``.
+The default set rows that predate the error injection ran on harness
+binaries built before it, 33 rows on their own build and 24 on the other.
+``wide-3840`` (large only) and the four stall rows (small only) have no
+other build, and ``i64-cavlc``, ``reject`` and ``pow2-large`` each have a
+twin on the other build that ran once. The second sweep listed the error
+injection rows as well, which those binaries could not run (32 runs stopped
+on the unknown option). They are not counted there and were swept on the
+current harness instead. The truncation rows were not swept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Sweep
+     - Runs
+     - Result
+   * - default set without the error injection rows, seeds 2 and 3, both
+       builds
+     - 114
+     - 114 passed
+   * - the same, seeds 4 and 5
+     - 114
+     - 114 passed
+   * - ``spill-err-*``, ``wb-err*`` and ``col-err-*``, seeds 2 to 5, both
+       builds where the row allows
+     - 48
+     - 44 passed, 4 failed: ``spill-err-w-1920-s4``,
+       ``spill-err-r-2048-s4``, ``spill-err-rw-1920-s4`` and
+       ``spill-err-rw-1920-s3``, which is the row ``spill-err-rw-1920``
+       itself (section 8)
 
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
@@ -1041,24 +1072,27 @@ Each line gives the reason.
        47 macroblocks concealed from the reference), completes with TRUNC.
        Cut to 90 percent, the P picture conceals 32 macroblocks of its last
        row, whose records are not spilled, and completes. Cut to 60
-       percent, it hangs as well. Concealment from a reference in a
+       percent, it hangs as at 30 percent. Concealment from a reference in a
        macroblock row whose line stores are spilled is the suspect, which
        the item on spill order above already feared. Not yet analysed.
    * - ``spill-err-rw-1920``, ``spill-err-rw-1920-s4``,
        ``spill-err-w-1920-s4``, ``spill-err-r-2048-s4``
      - Hang as ``trunc-p-1920`` does, each in a P picture after an error on
        a spill burst of the entropy context store (store 1) that carries
-       record row 0: a write with SLVERR under CABAC (``spill-err-rw-1920``,
-       columns 100 to 103, and ``spill-err-rw-1920-s4``, column 87) and under CAVLC (``spill-err-w-1920-s4``, column 87), and
-       a read with DECERR under CABAC (``spill-err-r-2048-s4``, column 55).
-       ``spill-err-rw-1920`` passes with only its first two errors, on
-       stores 2 and 3 (``--inject-count 2``). The same store 1 write in the
-       I picture passes without any sample differing, and a store 1 read of
-       record row 2 in a P picture (``spill-err-rw-1920-s2`` of the sweep)
-       passes with SYNTAX flagged and 31 macroblocks concealed in the last
-       row. The stale or zeroed entropy context presumably makes the P
-       picture conceal from row 1 on, which then hangs as above. Not yet
-       analysed.
+       record row 0. The bursts are writes with SLVERR under CABAC
+       (``spill-err-rw-1920``, columns 100 to 103, and
+       ``spill-err-rw-1920-s4``, column 87) and under CAVLC
+       (``spill-err-w-1920-s4``, column 87), and a read with DECERR under
+       CABAC (``spill-err-r-2048-s4``, column 55). ``spill-err-rw-1920``
+       passes with only its first two errors, on stores 2 and 3
+       (``--inject-count 2``). Store 1 errors in I pictures passed
+       (``spill-err-rw-2048-s4``, and a probe of the
+       ``spill-err-w-1920-s4`` point in picture 0), and so did a store 1
+       read of record row 2 in a P picture (``spill-err-rw-1920-s2``), with
+       SYNTAX flagged and 31 macroblocks of the last row concealed. The
+       stale or zeroed entropy context presumably makes the P picture
+       conceal from row 1 on, which then hangs as in ``trunc-p-1920``. Not
+       yet analysed.
    * - Error responses in damaged pictures
      - The injected spill errors of ``spill-err-*`` leave the frames from
        the first damaged row open (section 3.1), and the rows draw their

@@ -688,10 +688,13 @@ also runs every check of section 3.
        reference read must still land in a reference buffer
      - default
      - R6, R3, Inv3
-   * - ``trunc-p-1920``, ``trunc-i-1920``, ``trunc-p-256``
-     - the last slice of one picture cut to 30 percent (section 3.1), CAVLC,
-       small build: a P picture and an I picture 1920 wide, which spill
-       their line stores, and a P picture 256 wide, which does not. The
+   * - ``trunc-p-1920``, ``trunc-i-1920``, ``trunc-p-256``,
+       ``trunc-p-1920-large``
+     - the last slice of one picture cut to 30 percent (section 3.1), CAVLC:
+       a P picture and an I picture 1920 wide on the small build, which
+       spill their line stores, a P picture 256 wide on the small build,
+       which does not, and the same P picture 1920 wide on the large build,
+       which has no spill either. The
        picture completes with TRUNC or another stream class and concealed
        macroblocks, and the IDR picture after it matches
      - default
@@ -1069,7 +1072,11 @@ Each line gives the reason.
        0x101 and no status record is written. The same cut in the I picture
        (``trunc-i-1920``, 344 macroblocks concealed as mid-grey) and in a P
        picture of 16 columns, which makes no spill access (``trunc-p-256``,
-       47 macroblocks concealed from the reference), completes with TRUNC.
+       47 macroblocks concealed from the reference), completes with TRUNC,
+       and so does the same picture on the large build
+       (``trunc-p-1920-large``, 282 macroblocks concealed). The small build
+       hung at harness seeds 2 and 3 as well (``--seeds 2,3``), so memory
+       timing plays no part.
        Cut to 90 percent, the P picture conceals 32 macroblocks of its last
        row, whose records are not spilled, and completes. Cut to 60
        percent, it hangs as at 30 percent. Concealment from a reference in a

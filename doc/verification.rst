@@ -1075,11 +1075,10 @@ Each line gives the reason.
        47 macroblocks concealed from the reference), completes with TRUNC,
        and so does the same picture on the large build
        (``trunc-p-1920-large``, 282 macroblocks concealed). The small build
-       hung at harness seeds 2 and 3 as well (``--seeds 2,3``), so memory
-       timing plays no part.
-       Cut to 90 percent, the P picture conceals 32 macroblocks of its last
-       row, whose records are not spilled, and completes. Cut to 60
-       percent, it hangs as at 30 percent. Concealment from a reference in a
+       hangs alike at harness seeds 1, 2 and 3 (``--seeds 2,3``). In probes
+       with ``--truncate-percent``, the P picture cut to 90 percent conceals
+       32 macroblocks of its last row, whose records are not spilled, and
+       completes, and cut to 60 percent it hangs as at 30 percent. Concealment from a reference in a
        macroblock row whose line stores are spilled is the suspect, which
        the item on spill order above already feared. Not yet analysed.
    * - ``spill-err-rw-1920``, ``spill-err-rw-1920-s4``,

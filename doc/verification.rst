@@ -221,9 +221,12 @@ Rows without a simulation are left out, and a row that differs from an
 earlier one only in its seed or build runs once. A sweep run that fails
 becomes a row of the full set under its sweep name.
 
-The sweeps run on this revision are listed below, each with ``--jobs 1``.
-The default set rows that predate the error injection ran on harness
-binaries built before it, 33 rows on their own build and 24 on the other.
+The sweeps listed below were run with ``--jobs 1`` on the RTL before the
+split of ``ids_cabac_mbctx`` from ``ids_cabac_mb``, the split of
+``ids_dbf_edge`` from ``ids_dbf`` and the intra fixes that came with them,
+and have not been repeated since. The default set rows that predate the
+error injection ran on harness binaries built before it, 33 rows on their
+own build and 24 on the other.
 ``wide-3840`` (large only) and the four stall rows (small only) have no
 other build, and ``i64-cavlc``, ``reject`` and ``pow2-large`` each have a
 twin on the other build that ran once. The second sweep listed the error

@@ -219,8 +219,42 @@ A seed sweep is run with ``dv/tests/run_top.sh --seeds 2,3,4,5
 wide, and a row that aims stalls or errors at spill traffic runs there only.
 Rows without a simulation are left out, and a row that differs from an
 earlier one only in its seed or build runs once. A sweep run that fails
-becomes a row of the full set under its sweep name. Section 8 gives the
-sweeps run on this revision.
+becomes a row of the full set under its sweep name.
+
+The sweeps listed below were run with ``--jobs 1`` on the RTL before the
+split of ``ids_cabac_mbctx`` from ``ids_cabac_mb``, the split of
+``ids_dbf_edge`` from ``ids_dbf`` and the intra fixes that came with them,
+and have not been repeated since. The default set rows that predate the
+error injection ran on harness binaries built before it, 33 rows on their
+own build and 24 on the other.
+``wide-3840`` (large only) and the four stall rows (small only) have no
+other build, and ``i64-cavlc``, ``reject`` and ``pow2-large`` each have a
+twin on the other build that ran once. The second sweep listed the error
+injection rows as well, which those binaries could not run (32 runs stopped
+on the unknown option). They are not counted there and were swept on the
+current harness instead. The truncation rows were not swept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Sweep
+     - Runs
+     - Result
+   * - default set without the error injection rows, seeds 2 and 3, both
+       builds
+     - 114
+     - 114 passed
+   * - the same, seeds 4 and 5
+     - 114
+     - 114 passed
+   * - ``spill-err-*``, ``wb-err*`` and ``col-err-*``, seeds 2 to 5, both
+       builds where the row allows
+     - 48
+     - 44 passed, 4 failed: ``spill-err-w-1920-s4``,
+       ``spill-err-r-2048-s4``, ``spill-err-rw-1920-s4`` and
+       ``spill-err-rw-1920-s3``, which is the row ``spill-err-rw-1920``
+       itself (section 8)
 
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
@@ -265,6 +299,12 @@ picture that reported it and zero when none did. Every other check of
 section 3.2 stays on, write coverage, addresses and the end-of-run state
 included, and every drawn point must be reached before the picture's status
 write, or the test fails.
+
+``--truncate-picture N`` cuts the last slice of picture N to
+``--truncate-percent`` (30) percent of its bytes. The picture must complete
+with a stream class flagged, no other class and at least one concealed
+macroblock, its frame and the pictures that refer to it are not compared,
+and the counters are checked as after spill errors.
 
 Frames are compared except for the samples that the errors leave open.
 In a picture with spill errors these are the macroblock rows from the
@@ -651,6 +691,17 @@ also runs every check of section 3.
        reference read must still land in a reference buffer
      - default
      - R6, R3, Inv3
+   * - ``trunc-p-1920``, ``trunc-i-1920``, ``trunc-p-256``,
+       ``trunc-p-1920-large``
+     - the last slice of one picture cut to 30 percent (section 3.1), CAVLC:
+       a P picture and an I picture 1920 wide on the small build, which
+       spill their line stores, a P picture 256 wide on the small build,
+       which does not, and the same P picture 1920 wide on the large build,
+       which has no spill either. The
+       picture completes with TRUNC or another stream class and concealed
+       macroblocks, and the IDR picture after it matches
+     - default
+     - R6, R4
    * - ``reject``, ``reject-small``
      - every set-up check of the Interface Specification, section 5.2, alone
        and two together, error responses on the parameter block and DPB
@@ -763,15 +814,16 @@ also runs every check of section 3.
        concealed. Against the model, status record included
      - full
      - R6
-   * - ``dmg-cavlc-10`` to ``dmg-cavlc-32``, ``dmg-cabac-15`` to
-       ``dmg-cabac-37`` (8 tests), ``dmg-cabac-flip``, ``dmg-cabac-trunc``
+   * - ``dmg-cavlc-10`` to ``dmg-cavlc-46``, ``dmg-cabac-15`` to
+       ``dmg-cabac-37`` (9 tests), ``dmg-cabac-flip``, ``dmg-cabac-trunc``
      - x264 IBBP streams of 128x96 with three slices per picture and an IDR
        every four pictures, damaged by ``ids_streamgen damage SEED`` in
        pictures 1 and later: bit flips in slice data, truncation at a random
        byte, a dropped or repeated slice, a wrong first_mb_in_slice and a
        slice moved so that it runs past the picture. The seeds give each
        entropy mode every kind, and flips and truncation in I, P and B
-       slices. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` apply one kind
+       slices. In ``dmg-cavlc-46`` a flip gives an mb_skip_run that runs
+       far past the picture. ``dmg-cabac-flip`` and ``dmg-cabac-trunc`` apply one kind
        only, to the last slices of B, P and I pictures. Frames against the
        model, status records and error counters against the model's
        picture status, both builds
@@ -1015,24 +1067,42 @@ Each line gives the reason.
        stop making progress in a damaged picture, with every macroblock out
        and one partition marker missing. The cause was not found, so the
        same can happen in a damaged spilling picture.
-   * - ``spill-err-rw-1920``, ``spill-err-w-1920-s4``,
-       ``spill-err-r-2048-s4``
-     - Every run that answers a spill burst of the entropy context store
-       (store 1) with an error hangs at the end of that picture, whether the
-       burst is a write or a read, under CAVLC and CABAC, with SLVERR and
-       DECERR. Every write-back beat and every co-located record beat of the
-       picture lands and has its B response, then no AXI transfer follows
-       for 100,000 cycles, nothing is outstanding, STATUS reads 0x101 and
-       no status record is written. ``spill-err-rw-1920`` (P picture 2 of
-       120x4 macroblocks, CABAC) hangs after SLVERR on the write of record
-       row 0, columns 100 to 103, and passes when only its first two
-       errors, on stores 2 and 3, are injected (``--inject-count 2``).
-       ``spill-err-w-1920-s4`` (CAVLC) hangs after SLVERR on the write of
-       record row 0, column 87, and ``spill-err-r-2048-s4`` (CABAC) after
-       DECERR on the read of record row 0, column 55. Errors on stores 0, 2
-       and 3 alone passed in every run. The completion of the entropy
-       context store's spill client in ``ids_axi``, or the entropy side's
-       end of picture after it, is the suspect. Not yet analysed.
+   * - ``trunc-p-1920``
+     - A P picture of 120x4 macroblocks on the small build (CAVLC, picture 1
+       of the stream) whose slice is cut to 30 percent of its bytes hangs
+       at its end. Every write-back beat and every co-located record beat of
+       the picture lands and has its B response, then no AXI transfer
+       follows for 100,000 cycles, nothing is outstanding, STATUS reads
+       0x101 and no status record is written. The same cut in the I picture
+       (``trunc-i-1920``, 344 macroblocks concealed as mid-grey) and in a P
+       picture of 16 columns, which makes no spill access (``trunc-p-256``,
+       47 macroblocks concealed from the reference), completes with TRUNC,
+       and so does the same picture on the large build
+       (``trunc-p-1920-large``, 282 macroblocks concealed). The small build
+       hangs alike at harness seeds 1, 2 and 3 (``--seeds 2,3``). In probes
+       with ``--truncate-percent``, the P picture cut to 90 percent conceals
+       32 macroblocks of its last row, whose records are not spilled, and
+       completes, and cut to 60 percent it hangs as at 30 percent. Concealment from a reference in a
+       macroblock row whose line stores are spilled is the suspect, which
+       the item on spill order above already feared. Not yet analysed.
+   * - ``spill-err-rw-1920``, ``spill-err-rw-1920-s4``,
+       ``spill-err-w-1920-s4``, ``spill-err-r-2048-s4``
+     - Hang as ``trunc-p-1920`` does, each in a P picture after an error on
+       a spill burst of the entropy context store (store 1) that carries
+       record row 0. The bursts are writes with SLVERR under CABAC
+       (``spill-err-rw-1920``, columns 100 to 103, and
+       ``spill-err-rw-1920-s4``, column 87) and under CAVLC
+       (``spill-err-w-1920-s4``, column 87), and a read with DECERR under
+       CABAC (``spill-err-r-2048-s4``, column 55). ``spill-err-rw-1920``
+       passes with only its first two errors, on stores 2 and 3
+       (``--inject-count 2``). Store 1 errors in I pictures passed
+       (``spill-err-rw-2048-s4``, and a probe of the
+       ``spill-err-w-1920-s4`` point in picture 0), and so did a store 1
+       read of record row 2 in a P picture (``spill-err-rw-1920-s2``), with
+       SYNTAX flagged and 31 macroblocks of the last row concealed. The
+       stale or zeroed entropy context presumably makes the P picture
+       conceal from row 1 on, which then hangs as in ``trunc-p-1920``. Not
+       yet analysed.
    * - Error responses in damaged pictures
      - The injected spill errors of ``spill-err-*`` leave the frames from
        the first damaged row open (section 3.1), and the rows draw their
@@ -1122,20 +1192,21 @@ Each line gives the reason.
        ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the ``sg-mbaff``
        rows, which were not reached. The other small build MBAFF rows were
        not run at these seeds.
+   * - Inter macroblock count of the reference-read figure
+     - The harness counts inter macroblocks in ffmpeg's ``-debug mb_type``
+       log, which ``run_top.sh`` writes with ffmpeg's default frame threads.
+       A frame's map is then sometimes printed before the frame is decoded,
+       with every macroblock shown as ``>?`` and counted as inter. Two runs
+       of ``mbaff-cabac-spatial`` on one build gave 822.5 and 821.6
+       reference bytes per inter macroblock at equal cycle counts. Cycles
+       and frames are not affected. Writing the log from a single-threaded
+       decode (``-threads 1``) is the likely fix and has not been tried.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
    * - CABAC end of slice
      - The reference model accepts an end_of_slice_flag that lands up to 16
        bits before the stop bit, because x264 pads the arithmetic code word.
-   * - ``dmg-cabac-16``
-     - Fails in picture 8, an I picture in which the model conceals six
-       macroblocks after a damaged slice: macroblocks 33 and 41 differ from the
-       golden decode in two luma samples at the right edge of macroblock
-       column 1, on the boundary between macroblock rows 4 and 5 (Y (31, 79)
-       expected 128, read 127; Y (31, 80) expected 128, read 125). The
-       concealment or the deblocking beside a concealed macroblock is the
-       suspect. Not yet analysed.
    * - ``dmg-cabac-flip``
      - Reports one concealed macroblock more than the model in picture 2
        (CONCEALED 4 against 3), its only error in the nine pictures. Not yet
@@ -1156,8 +1227,9 @@ Each line gives the reason.
        sets. The block decodes it as the interface specification gives
        (section 10.2), with 128 in place of the unavailable samples and no
        error flag, and the model does the same. ``test-ipr`` runs one such
-       stream (``mbaff_constrained_left``) against the model. Neither the
-       block nor the model detects the violation.
+       stream (``mbaff_constrained_left``) against the model. Its random
+       pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
+       for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - Coverage figures
      - ``make coverage`` has not finished a run. The figures of section 10
        come from a part of its top-level runs only, and several units are

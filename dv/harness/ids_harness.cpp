@@ -33,6 +33,8 @@ static void usage() {
       "  --reset-picture N      picture in which a reset scenario fires\n"
       "  --reset-cycles N       cycles into that picture\n"
       "  --reset-beats N        or after N frame write beats of it\n"
+      "  --reset-split write|read  instead, after --reset-cycles, between the two bursts\n"
+      "                         of a deblocking spill record\n"
       "  --latency random|fixed random 20..300, or fixed 200 with no backpressure\n"
       "  --ready P              ready and valid percentage for random latency\n"
       "  --in-order             no reordering across IDs\n"
@@ -44,6 +46,9 @@ static void usage() {
       "  --allow-errors         damaged stream: error flags and concealment allowed\n"
       "  --model-status FILE    damaged stream: per-picture status expected from the model\n"
       "  --motion-write-error N SLVERR on the first co-located write of picture N\n"
+      "  --spill-write-error N  SLVERR on the deblocking spill writes of column 1 in\n"
+      "                         picture N, which must be the last, small build\n"
+      "  --spill-error-burst B  1 or 2: the record's first or second burst\n"
       "  --target-cycles N      fail above N cycles per macroblock\n"
       "  --target-ref-bytes N   fail above N reference bytes per inter macroblock\n"
       "  --seed N\n");
@@ -76,6 +81,7 @@ int main(int argc, char **argv) {
     else if (arg == "--reset-picture") options.reset_picture = std::atoi(next().c_str());
     else if (arg == "--reset-cycles") options.reset_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--reset-beats") options.reset_beats = std::strtoull(next().c_str(), nullptr, 0);
+    else if (arg == "--reset-split") options.reset_split = next();
     else if (arg == "--hang") options.hang_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--mb-limit") options.mb_cycle_limit = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--seed") options.seed = std::strtoull(next().c_str(), nullptr, 0);
@@ -86,6 +92,8 @@ int main(int argc, char **argv) {
     else if (arg == "--allow-errors") options.allow_errors = true;
     else if (arg == "--model-status") options.model_status_path = next();
     else if (arg == "--motion-write-error") options.motion_write_error = std::atoi(next().c_str());
+    else if (arg == "--spill-write-error") options.spill_write_error = std::atoi(next().c_str());
+    else if (arg == "--spill-error-burst") options.spill_error_burst = std::atoi(next().c_str());
     else if (arg == "--target-cycles") options.target_cycles = std::atof(next().c_str());
     else if (arg == "--target-ref-bytes") options.target_ref_bytes = std::atof(next().c_str());
     else if (arg == "--ready") {
@@ -114,6 +122,11 @@ int main(int argc, char **argv) {
   if (!memory.stall.empty() && memory.stall != "w-spill" && memory.stall != "b" &&
       memory.stall != "r" && memory.stall != "ref-slots") {
     std::printf("FAIL %s: unknown stall mode %s\n", name.c_str(), memory.stall.c_str());
+    return 2;
+  }
+  if (!options.reset_split.empty() && options.reset_split != "write" &&
+      options.reset_split != "read") {
+    std::printf("FAIL %s: unknown reset split %s\n", name.c_str(), options.reset_split.c_str());
     return 2;
   }
   if (options.queue_depth < 1 || options.queue_depth > 4) {

@@ -428,6 +428,19 @@ bool Host::try_submit(int index) {
   jobs_.push_back(job);
   release();
 
+  // SLVERR on the deblocking spill record of column 1 in every row, so the
+  // picture's own pixels are lost and the run must end with it
+  if (index == options_.spill_write_error) {
+    uint64_t stride = kSpillPerMbCol / 4;
+    uint64_t half   = stride / 2;
+    uint64_t slot   = spill_base_ + 3 * stride * uint64_t(width_mbs_) + stride;  // store 3, column 1
+    uint64_t burst  = slot + (options_.spill_error_burst == 2 ? half : 0);
+    jobs_.back().expect_axi_err  = true;
+    jobs_.back().frame_unchecked = true;
+    run_expects_errors_          = true;
+    bench_.memory.error_ranges.push_back({burst, half, false, true, 2});
+  }
+
   // SLVERR on one co-located write, which no later P picture reads
   if (index == options_.motion_write_error) {
     jobs_.back().expect_axi_err = true;
@@ -615,11 +628,18 @@ bool Host::wait_irq(bool allow_reset) {
                             (unsigned long long)budget));
         return false;
       }
-      if (allow_reset && !reset_fired_ && job->picture == options_.reset_picture &&
-          (bench_.cycle - job->start_cycle >= options_.reset_cycles ||
-           writeback_beats_ >= options_.reset_beats)) {
-        reset_fired_ = true;
-        return true;
+      if (allow_reset && !reset_fired_ && job->picture == options_.reset_picture) {
+        bool     late  = bench_.cycle - job->start_cycle >= options_.reset_cycles;
+        uint64_t split =
+            options_.reset_split == "read" ? bench_.memory.split_reads : bench_.memory.split_writes;
+        bool     fire  = late || writeback_beats_ >= options_.reset_beats;
+        // A split reset waits for the first burst of a long record to finish
+        if (!options_.reset_split.empty()) fire = late && split != split_seen_;
+        split_seen_ = split;
+        if (fire) {
+          reset_fired_ = true;
+          return true;
+        }
       }
     }
   }
@@ -656,6 +676,8 @@ void Host::complete_job(Job &job) {
     report_.fail(format("QUEUE_HEAD passed picture %d before its status record had a B response",
                         job.picture));
   check_status_record(job);
+  if (job.frame_unchecked && bench_.memory.error_responses == 0)
+    report_.fail(format("picture %d: no spill write met the error range", job.picture));
   bool clean = report_.failures().size() == failures;
   if (clean && !job.cover_name.empty()) cover(job.cover_name);
   if (clean && job.picture >= 0 && !job.expect_reject) {

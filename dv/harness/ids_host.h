@@ -30,6 +30,7 @@ struct HostOptions {
   int         reset_picture  = 1;
   uint64_t    reset_cycles   = 3000;
   uint64_t    reset_beats    = 40;
+  std::string reset_split;  // write or read: reset between the bursts of a long spill record
   uint64_t    hang_cycles    = 100000;
   uint64_t    mb_cycle_limit = 4000;
   uint64_t    seed           = 1;
@@ -37,6 +38,8 @@ struct HostOptions {
   bool        allow_errors       = false;  // damaged stream, the golden is the model's
   std::string model_status_path;           // damaged stream, the model's picture status
   int         motion_write_error = -1; // picture whose first motion beat gets SLVERR
+  int         spill_write_error  = -1; // picture whose column 1 deblocking spill writes get SLVERR
+  int         spill_error_burst  = 1;  // on the first or the second burst of the record
   double      target_cycles      = 0;  // cycles per macroblock, 0 for none
   double      target_ref_bytes   = 0;  // reference bytes per inter macroblock
 };
@@ -102,6 +105,7 @@ struct Job {
   bool     expect_reject  = false;
   uint32_t expect_reason  = 0;
   bool     expect_axi_err = false;
+  bool     frame_unchecked = false;  // spill data lost, so the frame differs
   bool     no_set_up_read = false;
   bool     clear_frame_mbs_only = false;
   std::string cover_name;
@@ -212,6 +216,7 @@ class Host {
   int                        outputs_done_  = 0;
   uint64_t                   pic_done_seen_ = 0;
   bool                       reset_fired_   = false;
+  uint64_t                   split_seen_    = 0;
   bool                       soft_reset_    = false;
   uint64_t                   writeback_beats_ = 0;
   int                        width_mbs_     = 0;

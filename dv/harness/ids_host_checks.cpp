@@ -343,6 +343,11 @@ void Host::compare_frame(const DpbPicture &picture, const Job &job) {
                         job.picture));
     return;
   }
+  if (job.frame_unchecked) {
+    report_.info(format("output %d (picture %d): not compared, its spill writes had SLVERR", output,
+                        job.picture));
+    return;
+  }
 
   // Mismatches by macroblock
   std::vector<int> bad_mbs;

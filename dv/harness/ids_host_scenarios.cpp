@@ -306,13 +306,24 @@ int Host::run_reject() {
 // Resets in the middle of a picture
 // ----------------------------------------------------------------------------
 bool Host::reset_in_picture(bool hard) {
-  if (!run_decode(true) || !reset_fired_) return false;
+  if (!run_decode(true)) return false;
+  if (!reset_fired_) {
+    report_.fail(format("the reset condition never held in picture %d", options_.reset_picture));
+    return false;
+  }
   Job *job = active_job();
   report_.info(format("%s reset at cycle %llu in picture %d, %llu write-back beats into it, "
                       "%d reads and %d writes outstanding",
                       hard ? "hardware" : "soft", (unsigned long long)bench_.cycle,
                       job ? job->picture : -1, (unsigned long long)writeback_beats_,
                       bench_.memory.outstanding_reads(), bench_.memory.outstanding_writes()));
+  if (!options_.reset_split.empty()) {
+    uint64_t split =
+        options_.reset_split == "read" ? bench_.memory.split_reads : bench_.memory.split_writes;
+    report_.info(format("reset after the first %s burst of a deblocking spill record, %llu such bursts "
+                        "so far",
+                        options_.reset_split.c_str(), (unsigned long long)split));
+  }
 
   std::string kind = hard ? "hard" : "soft";
   if (bench_.memory.outstanding_reads()) cover(kind + "_reset_reads_outstanding");

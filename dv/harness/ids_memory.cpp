@@ -403,6 +403,7 @@ void AxiMemory::clock() {
     else if (id_class(burst.id) == 2) col_read_beats++;
     burst.sent++;
     if (burst.sent == burst.beats) {
+      if (burst.id == kSpillLongId && burst.addr % kSpillLongSlot == 0) split_reads++;
       if (burst.id >= kRefIdFirst) ref_reads_--;
       reads_[r_id_].pop_front();
       reads_outstanding_--;
@@ -447,6 +448,7 @@ void AxiMemory::clock() {
     id_writes_[response.id]--;
     class_writes_[id_class(response.id)]--;
     b_active_ = false;
+    if (response.id == kSpillLongId && response.addr % kSpillLongSlot == 0) split_writes++;
     if (on_write_response) on_write_response(response.id, response.addr);
   }
 

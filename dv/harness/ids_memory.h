@@ -73,6 +73,10 @@ constexpr uint32_t kSpillIdFirst = 0x18;
 constexpr uint32_t kSpillIdLast  = 0x1F;
 constexpr uint32_t kRefIdFirst   = 0x20;
 
+// Deblocking store: its 17-beat records take a 512-byte slot as two bursts
+constexpr uint32_t kSpillLongId   = kSpillIdFirst + 3;
+constexpr uint64_t kSpillLongSlot = 512;
+
 // One access as the address checker sees it: a whole read burst, or one
 // write beat with its strobes
 struct Access {
@@ -142,6 +146,9 @@ class AxiMemory {
   uint64_t                 col_read_beats    = 0;
   uint64_t                 col_write_beats   = 0;
   uint64_t                 stall_hits        = 0;  // cycles a stall held spill traffic back
+  // First bursts of two-burst spill records: B response taken, last R beat taken
+  uint64_t                 split_writes      = 0;
+  uint64_t                 split_reads       = 0;
 
   void violation(const std::string &text);
 

@@ -43,6 +43,7 @@ cases=(
   "mmco5_mid|conf|testsrc2=size=176x144|8|-coder 0 -qp 26 -bf 0 -refs 1|mmco5_mid|pattern=MMCO op=5"
   "mmco3_temporal|conf|mandelbrot=size=176x144|9|-coder 1 -qp 26 $B1:direct=temporal|mmco3_temporal|pattern=REFLIST list=0 idx=0 .*long_term=1&&type=B_Skip"
   "listmod_temporal|conf|mandelbrot=size=176x144|9|-coder 1 -qp 26 $B1:direct=temporal:slices=2|listmod_slices|pattern=REFMOD list=1"
+  "listmod_temporal_mbaff|conf|testsrc2=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=tff|5|-coder 1 -qp 26 -flags +ildct $B1:direct=temporal:slices=5:interlaced=1:tff=1|listmod_alternate|pattern=REFMOD list=1&&PAIR .* field=1 &&type=B_Skip"
   "listmod_spatial|conf|testsrc2=size=176x144|9|-coder 0 -qp 26 $B1:direct=spatial:slices=2|listmod_slices|pattern=REFMOD list=1"
   "bipred_explicit_cabac|conf|testsrc2=size=176x144|10|-coder 1 -qp 26 $B2|explicit_bipred|pattern=WP list=1 idx=0 luma_flag=1"
   "bipred_explicit_cavlc|conf|mandelbrot=size=176x144|10|-coder 0 -qp 26 $B2|explicit_bipred|pattern=WPDENOM luma=7"
@@ -93,6 +94,24 @@ done
 # pictures
 cases+=("damage_cabac_flip|err|testsrc2=size=128x96|9|$D_CABAC|damage:1:flip|")
 cases+=("damage_cabac_trunc|err|testsrc2=size=128x96|9|$D_CABAC|damage:1:trunc|")
+# Pictures of 20 macroblock columns, so that the small build's line stores
+# spill: every kind in both entropy modes, and MBAFF frames, whose slices
+# start on pairs, with errors inside pairs. The outside and wrap kinds set
+# first_mb_in_slice past the pairs of the picture, or 2^16 macroblocks past
+# the slice's own address.
+D_WIDE="-qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0"
+D_MBAFF="-qp 26 -bf 2 -refs 2 -g 4 -flags +ildct -x264-params slices=3:b-adapt=0:scenecut=0:interlaced=1"
+S_MBAFF="testsrc2=size=320x96:rate=50,rotate=a=t:c=gray,interlace=scan"
+cases+=("damage_wide_cavlc_4|err|testsrc2=size=320x64|9|-coder 0 $D_WIDE|damage:4:all|")
+cases+=("damage_wide_cabac_3|err|testsrc2=size=320x64|9|-coder 1 $D_WIDE|damage:3:all|")
+cases+=("damage_wide_gap|err|testsrc2=size=320x64|9|-coder 1 $D_WIDE|damage:4:drop,overrun|")
+cases+=("damage_wide_outside|err|testsrc2=size=320x64|9|-coder 0 $D_WIDE|damage:3:outside,wrap|")
+cases+=("damage_mbaff_cabac_3|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:all|")
+cases+=("damage_mbaff_cavlc_7|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:7:all|")
+cases+=("damage_mbaff_temporal_4|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1:direct=temporal|damage:4:all|")
+cases+=("damage_mbaff_gap|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:4:drop,overrun|")
+cases+=("damage_mbaff_cabac_split|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:flip,trunc|")
+cases+=("damage_mbaff_outside|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:outside,wrap|")
 
 # ----------------------------------------------------------------------------
 # Helpers

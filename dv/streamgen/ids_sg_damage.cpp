@@ -13,9 +13,13 @@ namespace ids_sg {
 
 namespace {
 
-enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kKinds };
+enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kOutside, kWrap, kKinds };
 
-const char *const kKindNames[kKinds] = {"flip", "trunc", "drop", "repeat", "firstmb", "overrun"};
+// "all" stops before outside and wrap, so that older seeds keep their streams
+constexpr int kAllKinds = kOutside;
+
+const char *const kKindNames[kKinds] = {"flip",    "trunc",   "drop",    "repeat",
+                                        "firstmb", "overrun", "outside", "wrap"};
 
 struct SliceNal {
     Nal         nal;
@@ -28,6 +32,7 @@ struct SliceNal {
     size_t      data_start = 0;
     size_t      stop_bit   = 0;
     int         units      = 0;  // first_mb_in_slice range of the picture
+    bool        mbaff      = false;
 };
 
 struct Plan {
@@ -37,7 +42,7 @@ struct Plan {
 
 bool parse_kinds(const std::string &text, std::vector<Kind> &kinds) {
     if (text == "all") {
-        for (int k = 0; k < kKinds; ++k) kinds.push_back(Kind(k));
+        for (int k = 0; k < kAllKinds; ++k) kinds.push_back(Kind(k));
         return true;
     }
     std::istringstream in(text);
@@ -123,6 +128,7 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
             s.data_start = r.pos();
             s.stop_bit   = r.stop_bit();
             s.units      = s.sps.width_mbs * s.sps.height_mbs / (s.sps.mbaff ? 2 : 1);
+            s.mbaff      = s.sps.mbaff;
             if (s.header.first_mb == 0) slice_count.push_back(0);
             if (slice_count.empty()) {
                 error = "stream starts inside a picture";
@@ -218,6 +224,22 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
                 int shift = rng.range(1, std::min(8, s.units - sh.first_mb - 1));
                 lines << " first_mb=" << sh.first_mb << "->" << sh.first_mb + shift;
                 sh.first_mb += shift;
+                append_nal(out, s.nal.ref_idc, s.nal.type, rebuild_slice(s, sh));
+                break;
+            }
+            case kOutside: {
+                // Past the pairs of an MBAFF picture but below its macroblock count
+                int value = rng.range(s.units, 2 * s.units - 1);
+                lines << " first_mb=" << sh.first_mb << "->" << value;
+                sh.first_mb = value;
+                append_nal(out, s.nal.ref_idc, s.nal.type, rebuild_slice(s, sh));
+                break;
+            }
+            case kWrap: {
+                // The slice's own address plus 2^16 macroblocks
+                int value = sh.first_mb + (s.mbaff ? 1 << 15 : 1 << 16);
+                lines << " first_mb=" << sh.first_mb << "->" << value;
+                sh.first_mb = value;
                 append_nal(out, s.nal.ref_idc, s.nal.type, rebuild_slice(s, sh));
                 break;
             }

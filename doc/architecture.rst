@@ -389,10 +389,10 @@ below against those 23. Reference fills are what remains.
      - Bursts per macroblock
      - Basis
    * - Line store spill
-     - 2.0
+     - 3.0
      - one burst per group: 1/2 (motion), 1/4 (entropy context), 1/4
-       (samples), 2 per pair column (deblocking rows, MBAFF pairs counted as
-       one column)
+       (samples), 2 per column (deblocking rows). An MBAFF pair counts as
+       one column, so MBAFF pictures need half (1.5)
    * - Co-located records
      - 0.5
      - 128 bytes per macroblock in B pictures, bursts of several records

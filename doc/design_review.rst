@@ -7,7 +7,9 @@ Idstein-AVCD Design Review Findings
 
 The architecture plan was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second review of the plan added five cases. Each
+the faults they could show. A second review of the plan added five cases. The
+changes made to the architecture after that were reviewed the same way, from the
+architecture document and the interface specification alone (section 4). Each
 finding below gives the failing case, its severity, the fix taken into the
 architecture (or the reason for none) and the test or run that covers it. The
 status column says whether that test runs today.
@@ -227,3 +229,110 @@ The second review's cases are listed below.
        condition for the current macroblock.
      - ``test-mbp`` MBAFF neighbour context against its model
      - run; the top-level MBAFF tests pass
+
+4. Review of later changes
+==========================
+
+The later changes are the row spill engine of the small build (windowed line
+stores, spill in ``ids_axi``, two-burst deblocking records, reads only after
+the B response, region layout), the MBAFF deblocking order and pair handling,
+the CAVLC residual pipeline, the co-located staging rule in ``ids_mbp``, the
+slice-drop rule of both entropy decoders and the bad-input rules of the
+Interface Specification, section 10. Their findings are listed below. Each
+failing case names the test that shows it, the picture in decode order and
+what was expected against what was seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - L1
+     - In a small build picture wider than 16 columns a slice that must be
+       dropped, because its first macroblock is not beyond the last decoded
+       one, still writes one record into the entropy neighbour context store,
+       at the column of its own first macroblock or pair, and the store's
+       write order breaks. ``dmg-wide-cavlc-4``, picture 2 (B, 20x4): slice
+       0 decodes to macroblock 28 and fails in 29, slice 1 starts at 20 and
+       is dropped, and the store gets column 0 where column 9 is due.
+       ``dmg-mbaff-cabac-3``, picture 1 (P, 20x3 pairs): slice 1 is moved to
+       pair 8 and dropped, and the store gets pair column 8 where column 0
+       of pair row 1 is due. ``dmg-wide-cabac-3``, picture 3 (B): the second
+       copy of slice 1 is dropped. It starts in column 0 of row 1 while
+       column 0 of row 2 is due, which the write-order check cannot tell
+       apart, and the store's spill credit exceeds its 16-slot window. The
+       line store checkers stop each run. The same three streams decode
+       correctly on the large build.
+     - high
+     - Open. The drop has to be decided before ``ids_mbp`` writes anything
+       for the slice, in spilling pictures as in narrow ones.
+     - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-mbaff-cabac-3``,
+       and the same streams on the large build (``-large``)
+     - run, the three fail and are listed as known issues; the large build
+       run passes
+   * - L2
+     - A slice whose first_mb_in_slice lies outside the picture (80 to 159
+       in a 20x4 picture, 60 to 119 pairs in a 20x6 MBAFF picture, or
+       2 to the power 16 macroblocks past its own address) is dropped and
+       its macroblocks are concealed as they should be, but the picture is
+       flagged SYNTAX where the Interface Specification, section 10.2, gives
+       SLICE_DROP. ``dmg-wide-outside``, picture 1: ERR_FLAGS 0x006 against
+       0x104, and after nine pictures ERR_COUNT1 reads 6 and ERR_COUNT8 0
+       against 0 and 6. Frames, CONCEALED and SLICE_COUNT match.
+     - low
+     - Open. The specification stands, so the block must report
+       SLICE_DROP.
+     - ``dmg-wide-outside`` (small build), ``dmg-mbaff-outside`` (large
+       build)
+     - run, both fail and are listed as known issues
+   * - L3
+     - The read budget of the small build at full width gives the line
+       store spill 2.0 bursts per macroblock, but its own basis (1/2 + 1/4 +
+       1/4 + 2) sums to 3.0 in a progressive picture. The measured traffic
+       agrees with 3.0: 528 bytes read and 528 written per column (the
+       record slots of the Interface Specification, section 6.7), which over
+       seven of the eight rows of a 1920x128 picture is 924 bytes per
+       macroblock.
+     - low
+     - The architecture document gives 3.0, and 1.5 for MBAFF pictures. The
+       share left for reference fills (about 19) already followed from 3.0.
+     - ``perf-small-1920-qp26`` (spill bytes per macroblock)
+     - run, 924.0 bytes per macroblock
+
+The cases below were worked through the same way and held, so they are not
+findings. Their tests stay in the suite and are listed in the Verification
+document, section 6.3.
+
+* A hardware or soft reset between the two bursts of a deblocking record,
+  after the first write's B response or the first read's last beat.
+* SLVERR on the first or the second write burst of a deblocking record: the
+  picture completes with ERR_AXI and the counters agree with the responses
+  given.
+* Damage in pictures whose line stores spill, where no slice is dropped:
+  lost slices, slices moved forward, bit flips and truncation inside MBAFF
+  pairs, and concealed gaps in both entropy modes.
+* The smallest spilling width (17 columns), progressive and MBAFF, with B
+  pictures and temporal direct.
+* RefPicList1[0] changed at every other slice of an MBAFF B picture under
+  temporal direct, so the co-located records are refetched at each slice
+  boundary, in both builds.
+* The MBAFF slice-drop rule on the large build, with temporal direct, where
+  first_mb_in_slice counts pairs.
+
+The budgets below were recomputed and agree with the architecture: 8 read
+slots at about 204 cycles carry 23.5 bursts per 600 cycles, and 32 slots the
+same per 150 cycles; at most 38 luma and 18 chroma picture rows of an MBAFF
+pair row are in flight against 64 and 32 write-back slots; the spill window
+of 16 slots covers the largest group of 4 columns and a look-ahead of 2; and
+every spill burst of section 6.7 of the Interface Specification is aligned to
+its size inside a 4 KB aligned region of 2,048 bytes per column. With one ID
+per store each way, the deblocking store spends two round trips per column on
+its reads and two on its writes, which at 200 cycles puts a floor of about
+410 cycles on each macroblock column of a spilling picture. That is within
+the 600-cycle target and is already listed in the Verification document,
+section 8.

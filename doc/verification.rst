@@ -464,8 +464,8 @@ The requirements and findings that the tests cover are named as listed below.
    * - Rst
      - the requirement to test each reset alone, in mid-traffic, with an
        access in the first cycle after it
-   * - F1 to F14, S1 to S5
-     - the findings of the design review
+   * - F1 to F14, S1 to S5, L1 to L3
+     - the findings of the design review, L for the review of later changes
 
 6.3 Tests
 ---------
@@ -761,6 +761,58 @@ also runs every check of section 3.
        not a controlled pattern
      - full
      - R1, corner cases
+   * - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-wide-gap``,
+       ``dmg-wide-outside``, ``dmg-wide-cavlc-4-large``,
+       ``dmg-wide-cabac-3-large``
+     - x264 IBBP streams of 320x64 (20 columns, so the small build's line
+       stores spill) with three slices per picture, damaged like the
+       ``dmg-cavlc`` rows: every kind at seeds 4 (CAVLC) and 3 (CABAC), lost
+       slices and slices moved forward only (``gap``), and first_mb_in_slice
+       outside the picture or 2 to the power 16 past the slice's own address
+       (``outside`` and ``wrap`` kinds). Small build, and the first two also
+       on the large build. Against the model and its picture status
+     - full
+     - R6, R4, L1, L2
+   * - ``dmg-mbaff-cabac-3``, ``dmg-mbaff-cavlc-7``, ``dmg-mbaff-gap``,
+       ``dmg-mbaff-cabac-split``, ``dmg-mbaff-temporal-4``,
+       ``dmg-mbaff-cabac-3-large``, ``dmg-mbaff-outside``
+     - x264 MBAFF IBBP streams of 320x96 (20 pair columns) with three slices
+       per picture, damaged in the same way: every kind in both entropy
+       modes, lost and forward-moved slices, bit flips and truncation only
+       (``split``, errors inside pairs), every kind under temporal direct,
+       and first_mb_in_slice past the pairs of the picture. Small build,
+       except ``-temporal-4``, ``-cabac-3-large`` and ``-outside``
+     - full
+     - R6, R4, L1, L2
+   * - ``sg-listmod-temporal-mbaff``, ``sg-listmod-temporal-mbaff-small``
+     - an x264 MBAFF CABAC stream of 176x144 with temporal direct and five
+       slices per picture, rewritten so that slices 1 and 3 of each B
+       picture name another RefPicList1[0], so the co-located pairs are
+       refetched at every slice boundary. Both builds, against ffmpeg
+     - full
+     - R1, S3
+   * - ``spill-split-hard-w``, ``spill-split-soft-w``, ``spill-split-hard-r``,
+       ``spill-split-soft-r``
+     - each reset in picture 1 of a spilling picture (1920 and 2048 wide),
+       at the first point after 20,000 or 25,000 cycles where the first
+       burst of a deblocking record has its B response (``-w``) or its last
+       read beat (``-r``), so the second burst is not yet issued. Then a
+       clean decode
+     - full
+     - R4, Rst
+   * - ``spill-error-first``, ``spill-error-second``
+     - SLVERR on the first or the second write burst of the deblocking
+       record of column 1 in every row of the last picture (1920 and 2048
+       wide). That picture must complete with ERR_AXI only and the error
+       counter must match the responses given. Its frame is not compared,
+       because the lost records change its pixels
+     - full
+     - R4, R6
+   * - ``spill-17-cols``, ``mbaff-spill-17-cols``
+     - 17 columns, the narrowest picture that spills, CABAC IBBP with
+       temporal direct, progressive and MBAFF, small build
+     - full
+     - R4
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
      - CABAC I and P pictures
      - later
@@ -914,25 +966,38 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - Spill order on damaged streams
-     - Found by reasoning, not by a test. In a picture wider than 16
-       columns on the small build, a slice that starts at or before a
-       decoded macroblock would move the entropy context store's write
-       position back, and the line store checker would stop the simulation.
-       Both entropy decoders now drop such a slice, but no damaged stream is
-       run wider than 16 columns to confirm it. The empty entries that ``ids_mbp`` writes for pairs no slice
-       covered are written only in spilling pictures. Enabled in narrow
+   * - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-mbaff-cabac-3``
+     - Design review finding L1. In a small build picture wider than 16
+       columns a slice that is dropped, because it starts at or before a
+       decoded macroblock, still writes one record into the entropy context
+       store at its own first column, and the line store checkers stop the
+       run: ``a_write_order`` in picture 2 of ``dmg-wide-cavlc-4`` (column 0
+       written, 9 due) and picture 1 of ``dmg-mbaff-cabac-3`` (pair column
+       8 written, 0 due), ``a_credit_window`` of spill store 1 in picture 3
+       of ``dmg-wide-cabac-3``. The same streams pass on the large build.
+       Lost slices and forward-moved slices in spilling pictures pass
+       (``dmg-wide-gap``, ``dmg-mbaff-gap``). The empty entries that
+       ``ids_mbp`` writes for pairs no slice covered are written only in
+       spilling pictures. Enabled in narrow
        pictures as well, on a revision whose motion store read its window
        one cycle later, they made the small ``test-mbp`` run (seeds 3 and 7)
        stop making progress in a damaged picture, with every macroblock out
        and one partition marker missing. The cause was not found, so the
        same can happen in a damaged spilling picture.
+   * - ``dmg-wide-outside``, ``dmg-mbaff-outside``
+     - Design review finding L2. A slice whose first_mb_in_slice lies
+       outside the picture is dropped and concealed correctly, but the
+       picture is flagged SYNTAX where the Interface Specification, section
+       10.2, gives SLICE_DROP (ERR_FLAGS 0x006 against 0x104 in picture 1 of
+       both). Frames, CONCEALED and SLICE_COUNT match.
    * - Spill error responses
      - An AXI error on a spill burst is flagged and counted like any other
-       and the burst counts as done, so the picture completes. No top-level
-       test injects one, because the stale neighbour data that follows makes
-       the frames differ from ffmpeg's and the harness has no mode that
-       checks such a picture without its frames.
+       and the burst counts as done, so the picture completes.
+       ``spill-error-first`` and ``spill-error-second`` inject SLVERR on one
+       burst of a deblocking record in every row of the last picture and
+       check completion, ERR_AXI and the error counter. The frame of that
+       picture is not compared, because the stale neighbour data changes
+       its pixels, and no error is injected on a spill read.
    * - Two-burst spill records
      - The deblocking record of 17 beats is the only record that travels
        as two bursts. Its path is tested at the top level only
@@ -944,9 +1009,9 @@ Each line gives the reason.
        trips per column each way. On ``perf-small-1920-qp26`` the I and P
        pictures took 437.5 and 437.7 cycles per macroblock at the harness's
        fixed 200-cycle latency, against 251.5 and 282.3 with the 9-beat
-       record, which fits that bound; the 600-cycle target is still met. No
-       top-level test holds the two bursts of one record apart with an AXI
-       error.
+       record, which fits that bound; the 600-cycle target is still met.
+       ``spill-split-*`` reset the block between the two bursts of a record
+       and ``spill-error-*`` give one of the two write bursts SLVERR.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -979,11 +1044,10 @@ Each line gives the reason.
        synthesized unit by unit in part only. Placement and routing have been
        run for the CABAC arithmetic engine alone (``make synth-unit``).
    * - Review of later architecture changes
-     - The row spill engine with its two-burst records, MBAFF deblocking
-       and its write-back order, the CAVLC residual pipeline and the
-       co-located staging rule changed the architecture after the design
-       review. No review by reviewers outside that work has been held on
-       them yet, so the design review document has no rows for them.
+     - The review of the later changes (Design Review Findings, section 4)
+       worked cases through the architecture and interface documents only.
+       It did not read the RTL, so its failing cases name the symptom at
+       the ports and checkers, not the cause. L1 and L2 are open.
    * - Mutants
      - ``make mutants`` runs in CI over every unit. The table holds 30
        rows: M02, M09, M14 and M21 left it because their lines are gone

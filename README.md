@@ -74,7 +74,10 @@ says otherwise.
 Not done yet: timing closure (the CAVLC decoder's loop to the bit window
 misses 3.0 ns, and the whole design has not been timed on this revision),
 CAVLC at about one coefficient per cycle, and two damaged-stream cases that
-still differ from the reference model. The full list is in
+still differ from the reference model. In a small build picture wider than
+16 macroblocks a dropped slice breaks the write order of the entropy context
+line store, and a slice whose first_mb_in_slice lies outside the picture is
+flagged as a syntax error instead of a dropped slice. The full list is in
 `doc/verification.rst`, section 8.
 
 ## Measured results

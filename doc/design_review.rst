@@ -309,7 +309,8 @@ findings. Their tests stay in the suite and are listed in the Verification
 document, section 6.3.
 
 * A hardware or soft reset between the two bursts of a deblocking record,
-  after the first write's B response or the first read's last beat.
+  after the first write's B response or the first read's last beat, in
+  progressive and MBAFF pictures.
 * SLVERR on the first or the second write burst of a deblocking record: the
   picture completes with ERR_AXI and the counters agree with the responses
   given.
@@ -317,7 +318,13 @@ document, section 6.3.
   lost slices, slices moved forward, bit flips and truncation inside MBAFF
   pairs, and concealed gaps in both entropy modes.
 * The smallest spilling width (17 columns), progressive and MBAFF, with B
-  pictures and temporal direct.
+  pictures and temporal direct, and four descriptors queued on a spilling
+  stream.
+* disable_deblocking_filter_idc 2 on slice boundaries of spilling pictures,
+  progressive and MBAFF, where the slice of the macroblock above comes from
+  the spilled deblocking record.
+* The longest CAVLC level codes (level_prefix 15) through the residual
+  pipeline.
 * RefPicList1[0] changed at every other slice of an MBAFF B picture under
   temporal direct, so the co-located records are refetched at each slice
   boundary, in both builds.

@@ -813,6 +813,25 @@ also runs every check of section 3.
        temporal direct, progressive and MBAFF, small build
      - full
      - R4
+   * - ``spill-queue4``, ``mbaff-spill-reset-soft``
+     - four descriptors queued on a spilling CABAC IBBP stream of 320x64
+       with two slices per picture, and a soft reset between the two write
+       bursts of a deblocking record in an MBAFF picture of 512x64, small
+       build
+     - full
+     - R4, Rst
+   * - ``sg-deblock2-wide``, ``sg-mbaff-deblock2-wide``
+     - x264 CABAC IBBP streams of 320x64 and MBAFF 320x96 rewritten to
+       disable_deblocking_filter_idc 2 in every slice, so top edges on slice
+       boundaries take the slice of the macroblock above from the spilled
+       deblocking record. Small build, against ffmpeg
+     - full
+     - R1, R4
+   * - ``cavlc-qp1-noise``, ``cavlc-qp1-noise-8x8``
+     - CAVLC I and P at QP 1 on noise, 4x4 and 8x8 transforms, about 5,000
+       levels per stream with level_prefix 15 (none above 15), both builds
+     - full
+     - R1
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
      - CABAC I and P pictures
      - later

@@ -49,6 +49,8 @@ cases=(
   "bipred_explicit_cavlc|conf|mandelbrot=size=176x144|10|-coder 0 -qp 26 $B2|explicit_bipred|pattern=WPDENOM luma=7"
   "qp51_limit|conf|synth||||pattern=qpy=51"
   "mbaff_deblock2|conf|testsrc2=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=tff|8|-coder 1 -qp 28 -bf 2 -flags +ildct -x264-params interlaced=1:tff=1:slices=4:b-adapt=0|deblock2|pattern=disable_deblocking=2&&PAIR .* field=1 &&PAIR .* field=0 "
+  "deblock2_wide|conf|testsrc2=size=320x64|6|-coder 1 -qp 28 -bf 2 -x264-params slices=3:b-adapt=0|deblock2|pattern=disable_deblocking=2"
+  "mbaff_deblock2_wide|conf|testsrc2=size=320x96:rate=50,rotate=a=t:c=gray,interlace=scan=tff|6|-coder 1 -qp 28 -bf 2 -flags +ildct -x264-params interlaced=1:tff=1:slices=4:b-adapt=0|deblock2|pattern=disable_deblocking=2&&PAIR .* field=1 &&PAIR .* field=0 "
   "mbaff_weighted|conf|testsrc2=size=176x144:rate=50,rotate=a=t:c=gray,interlace=scan=bff|8|-coder 1 -qp 26 -bf 2 -refs 2 -flags +ildct -x264-params interlaced=1:bff=1:b-adapt=0:weightp=0|mbaff_weighted|pattern=WPDENOM luma=7&&WPDENOM luma=0&&PAIR .* field=1 "
   "mbaff_mixed|conf|synth||||pattern=PAIR .* field=1 &&PAIR .* field=0 &&disable_deblocking=2"
   "far_mv_cavlc|conf|synth||||pattern=type=P "

@@ -320,9 +320,8 @@ document, section 6.3.
 * The smallest spilling width (17 columns), progressive and MBAFF, with B
   pictures and temporal direct, and four descriptors queued on a spilling
   stream.
-* disable_deblocking_filter_idc 2 on slice boundaries of spilling pictures,
-  progressive and MBAFF, where the slice of the macroblock above comes from
-  the spilled deblocking record.
+* disable_deblocking_filter_idc 2 on the top edges of slice boundaries in
+  spilling pictures, progressive and MBAFF.
 * The longest CAVLC level codes (level_prefix 15) through the residual
   pipeline.
 * RefPicList1[0] changed at every other slice of an MBAFF B picture under

@@ -823,8 +823,7 @@ also runs every check of section 3.
    * - ``sg-deblock2-wide``, ``sg-mbaff-deblock2-wide``
      - x264 CABAC IBBP streams of 320x64 and MBAFF 320x96 rewritten to
        disable_deblocking_filter_idc 2 in every slice, so top edges on slice
-       boundaries take the slice of the macroblock above from the spilled
-       deblocking record. Small build, against ffmpeg
+       boundaries meet rows that were spilled. Small build, against ffmpeg
      - full
      - R1, R4
    * - ``cavlc-qp1-noise``, ``cavlc-qp1-noise-8x8``

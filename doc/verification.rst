@@ -265,6 +265,9 @@ channel, ID and address. The checks are listed below.
    * - every write beat with all strobes set, except write-back beats beyond
        the width, whose strobes are zero
      - section 8.1
+   * - no spill read accepted while a spill write to any of its bytes waits
+       for data or for its B response
+     - sections 6.7, 8.4 (rule 3) and 9
    * - every 16-byte segment of the width written exactly once per picture,
        every motion record beat written exactly once
      - section 6.6 and 6.5

@@ -367,11 +367,33 @@ void AxiMemory::accept_beat(const Beat &beat) {
     WriteResponse response;
     response.id    = burst.id;
     response.addr  = burst.addr;
+    response.beats = burst.beats;
     response.ready = cycle + latency();
     response.resp  = burst.resp;
     responses_[burst.id].push_back(response);
     writes_.pop_front();
   }
+}
+
+// No spill read may meet a spill write of its bytes in flight: the read
+// waits for the B response of the write it reads (Interface Specification,
+// section 8.4, rule 3), and a row's record is written only after the record
+// of the row above has been read
+void AxiMemory::check_spill_read(uint32_t id, uint64_t addr, uint32_t beats) {
+  uint64_t end     = addr + uint64_t(beats) * kBeatBytes;
+  auto     overlap = [&](uint32_t write_id, uint64_t base, uint32_t count) {
+    return spill_id(write_id) && base < end && base + uint64_t(count) * kBeatBytes > addr;
+  };
+  bool open = false;
+  for (const WriteBurst &burst : writes_) open |= overlap(burst.id, burst.addr, burst.beats);
+  for (const auto &entry : responses_)
+    for (const WriteResponse &response : entry.second)
+      open |= overlap(response.id, response.addr, response.beats);
+  if (!open) return;
+  std::ostringstream text;
+  text << std::hex << "spill AR id 0x" << id << " addr 0x" << addr
+       << " while a spill write to its bytes is in flight";
+  violation(text.str());
 }
 
 void AxiMemory::clock() {
@@ -451,6 +473,10 @@ void AxiMemory::clock() {
     if (response.id == kSpillLongId && response.addr % kSpillLongSlot == 0) split_writes++;
     if (on_write_response) on_write_response(response.id, response.addr);
   }
+
+  // After this cycle's B response, which may meet the read
+  if (ar_fire_ && spill_id(sampled_.arid))
+    check_spill_read(sampled_.arid, sampled_.araddr, sampled_.arlen + 1);
 
   reads_busy_sum += uint64_t(reads_outstanding_);
   if (reads_outstanding_ > reads_peak) reads_peak = reads_outstanding_;

@@ -183,6 +183,7 @@ class AxiMemory {
   struct WriteResponse {
     uint32_t id;
     uint64_t addr;
+    uint32_t beats;
     uint64_t ready;
     uint32_t resp;
   };
@@ -193,6 +194,7 @@ class AxiMemory {
   };
 
   uint32_t    error_resp(uint64_t addr, uint32_t beats, bool write) const;
+  void        check_spill_read(uint32_t id, uint64_t addr, uint32_t beats);
   void        check_burst(bool write, uint32_t id, uint64_t addr, uint32_t len, uint32_t size,
                           uint32_t burst);
   int         latency();

@@ -303,6 +303,27 @@ what was expected against what was seen.
        share left for reference fills (about 19) already followed from 3.0.
      - ``perf-small-1920-qp26`` (spill bytes per macroblock)
      - run, 924.0 bytes per macroblock
+   * - L4
+     - The reference model keeps a CABAC macroblock whose decoding read past
+       the end of the NAL unit, and reports the error in the macroblock
+       after it. The Interface Specification, section 10.2, conceals the
+       macroblock in which the error was found, and the block does so.
+       ``dmg-retry-cabac``, picture 1 (P, 20x4): a copy of slice 1 cut after
+       its header (one byte of slice data, shorter than the arithmetic
+       decoder's 9-bit start) precedes the intact slice 1. The block finds
+       the error in macroblock 20, keeps nothing of the cut copy and decodes
+       the intact slice (ERR_FLAGS 0x001, CONCEALED 0, SLICE_COUNT 4). The
+       model keeps macroblock 20, drops the intact slice as not beyond it
+       and conceals 39 macroblocks (0x101, 39, 3).
+     - medium
+     - Open, in the model: test the read past the end before the
+       macroblock counts as decoded. A copy of the model changed that way
+       agrees with the block on ``dmg-retry-cabac`` and on the listed
+       ``dmg-cabac-flip`` (CONCEALED 4 in picture 2, as the block reports).
+     - ``dmg-retry-cabac``; ``dmg-retry-cavlc`` and ``dmg-retry-mbaff`` run
+       the same damage under CAVLC
+     - run, ``dmg-retry-cabac`` fails and is listed as a known issue; the
+       CAVLC runs pass
 
 The cases below were worked through the same way and held, so they are not
 findings. Their tests stay in the suite and are listed in the Verification
@@ -314,6 +335,8 @@ document, section 6.3.
 * SLVERR on the first or the second write burst of a deblocking record: the
   picture completes with ERR_AXI and the counters agree with the responses
   given.
+* A slice that fails in its first macroblock followed by its intact copy,
+  under CAVLC, progressive and MBAFF, in spilling pictures.
 * Damage in pictures whose line stores spill, where no slice is dropped:
   lost slices, slices moved forward, bit flips and truncation inside MBAFF
   pairs, and concealed gaps in both entropy modes.

@@ -776,6 +776,14 @@ also runs every check of section 3.
        on the large build. Against the model and its picture status
      - full
      - R6, R4, L1, L2
+   * - ``dmg-retry-cavlc``, ``dmg-retry-cabac``, ``dmg-retry-mbaff``
+     - the ``retry`` damage kind on the 320x64 and MBAFF 320x96 streams:
+       a copy of a slice cut after its header, so it fails in its first
+       macroblock, followed by the intact slice, which must be decoded.
+       CAVLC on the small build, CABAC on the large build, MBAFF CAVLC on
+       the small build
+     - full
+     - R6, L4
    * - ``dmg-mbaff-cabac-3``, ``dmg-mbaff-cavlc-7``, ``dmg-mbaff-gap``,
        ``dmg-mbaff-cabac-split``, ``dmg-mbaff-temporal-4``,
        ``dmg-mbaff-cabac-3-large``, ``dmg-mbaff-outside``
@@ -1011,6 +1019,15 @@ Each line gives the reason.
        picture is flagged SYNTAX where the Interface Specification, section
        10.2, gives SLICE_DROP (ERR_FLAGS 0x006 against 0x104 in picture 1 of
        both). Frames, CONCEALED and SLICE_COUNT match.
+   * - ``dmg-retry-cabac``
+     - Design review finding L4, a fault of the reference model. The model
+       keeps a CABAC macroblock whose decoding read past the end of the NAL
+       unit and flags the next one, so in pictures 1, 2, 3 and 5 it drops
+       the intact copy of the cut slice and conceals 39 or 19 macroblocks,
+       where the block, following the Interface Specification, section 10.2,
+       conceals nothing and decodes the intact copy. A copy of the model
+       that tests the read past the end before the macroblock counts as
+       decoded matches the block on this stream and on ``dmg-cabac-flip``.
    * - Spill error responses
      - An AXI error on a spill burst is flagged and counted like any other
        and the burst counts as done, so the picture completes.

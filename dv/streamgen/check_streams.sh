@@ -100,18 +100,22 @@ cases+=("damage_cabac_trunc|err|testsrc2=size=128x96|9|$D_CABAC|damage:1:trunc|"
 # spill: every kind in both entropy modes, and MBAFF frames, whose slices
 # start on pairs, with errors inside pairs. The outside and wrap kinds set
 # first_mb_in_slice past the pairs of the picture, or 2^16 macroblocks past
-# the slice's own address.
+# the slice's own address. The retry kind sends a copy of a slice that fails
+# in its first macroblock ahead of the intact slice.
 D_WIDE="-qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0"
 D_MBAFF="-qp 26 -bf 2 -refs 2 -g 4 -flags +ildct -x264-params slices=3:b-adapt=0:scenecut=0:interlaced=1"
 S_MBAFF="testsrc2=size=320x96:rate=50,rotate=a=t:c=gray,interlace=scan"
 cases+=("damage_wide_cavlc_4|err|testsrc2=size=320x64|9|-coder 0 $D_WIDE|damage:4:all|")
 cases+=("damage_wide_cabac_3|err|testsrc2=size=320x64|9|-coder 1 $D_WIDE|damage:3:all|")
 cases+=("damage_wide_gap|err|testsrc2=size=320x64|9|-coder 1 $D_WIDE|damage:4:drop,overrun|")
+cases+=("damage_retry_cavlc|err|testsrc2=size=320x64|9|-coder 0 $D_WIDE|damage:3:retry|")
+cases+=("damage_retry_cabac|err|testsrc2=size=320x64|9|-coder 1 $D_WIDE|damage:2:retry|")
 cases+=("damage_wide_outside|err|testsrc2=size=320x64|9|-coder 0 $D_WIDE|damage:3:outside,wrap|")
 cases+=("damage_mbaff_cabac_3|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:all|")
 cases+=("damage_mbaff_cavlc_7|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:7:all|")
 cases+=("damage_mbaff_temporal_4|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1:direct=temporal|damage:4:all|")
 cases+=("damage_mbaff_gap|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:4:drop,overrun|")
+cases+=("damage_retry_mbaff|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:2:retry|")
 cases+=("damage_mbaff_cabac_split|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:flip,trunc|")
 cases+=("damage_mbaff_outside|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:outside,wrap|")
 

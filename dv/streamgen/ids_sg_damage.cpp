@@ -13,13 +13,14 @@ namespace ids_sg {
 
 namespace {
 
-enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kOutside, kWrap, kKinds };
+enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kOutside, kWrap, kRetry, kKinds };
 
-// "all" stops before outside and wrap, so that older seeds keep their streams
+// "all" stops before outside, wrap and retry, so that older seeds keep their
+// streams
 constexpr int kAllKinds = kOutside;
 
-const char *const kKindNames[kKinds] = {"flip",    "trunc",   "drop",    "repeat",
-                                        "firstmb", "overrun", "outside", "wrap"};
+const char *const kKindNames[kKinds] = {"flip",    "trunc",   "drop", "repeat", "firstmb",
+                                        "overrun", "outside", "wrap", "retry"};
 
 struct SliceNal {
     Nal         nal;
@@ -241,6 +242,18 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
                 lines << " first_mb=" << sh.first_mb << "->" << value;
                 sh.first_mb = value;
                 append_nal(out, s.nal.ref_idc, s.nal.type, rebuild_slice(s, sh));
+                break;
+            }
+            case kRetry: {
+                // A copy cut after its header fails in its first macroblock,
+                // so the intact slice that follows starts past the last
+                // decoded macroblock and must be decoded
+                BitWriter w;
+                write_slice_header(w, s.sps, s.pps, sh);
+                if (s.pps.cabac) w.align_one();
+                w.trailing();
+                append_nal(out, s.nal.ref_idc, s.nal.type, w.data());
+                append_nal(out, s.nal.ref_idc, s.nal.type, rbsp);
                 break;
             }
             case kKinds:

@@ -77,7 +77,9 @@ CAVLC at about one coefficient per cycle, and two damaged-stream cases that
 still differ from the reference model. In a small build picture wider than
 16 macroblocks a dropped slice breaks the write order of the entropy context
 line store, and a slice whose first_mb_in_slice lies outside the picture is
-flagged as a syntax error instead of a dropped slice. The full list is in
+flagged as a syntax error instead of a dropped slice. The reference model
+keeps a CABAC macroblock that read past the end of its NAL unit, which the
+interface specification conceals. The full list is in
 `doc/verification.rst`, section 8.
 
 ## Measured results

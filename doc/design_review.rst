@@ -273,8 +273,8 @@ what was expected against what was seen.
        for the slice, in spilling pictures as in narrow ones.
      - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-mbaff-cabac-3``,
        and the same streams on the large build (``-large``)
-     - run, the three fail and are listed as known issues; the large build
-       run passes
+     - run, the three fail and are listed as known issues, the large build
+       runs pass
    * - L2
      - A slice whose first_mb_in_slice lies outside the picture (80 to 159
        in a 20x4 picture, 60 to 119 pairs in a 20x6 MBAFF picture, or
@@ -310,9 +310,9 @@ what was expected against what was seen.
        macroblock in which the error was found, and the block does so.
        ``dmg-retry-cabac``, picture 1 (P, 20x4): a copy of slice 1 cut after
        its header (one byte of slice data, shorter than the arithmetic
-       decoder's 9-bit start) precedes the intact slice 1. The block finds
-       the error in macroblock 20, keeps nothing of the cut copy and decodes
-       the intact slice (ERR_FLAGS 0x001, CONCEALED 0, SLICE_COUNT 4). The
+       decoder's 9-bit start) precedes the intact slice 1. The block flags
+       TRUNC, keeps nothing of the cut copy and decodes the intact slice
+       (ERR_FLAGS 0x001, CONCEALED 0, SLICE_COUNT 4). The
        model keeps macroblock 20, drops the intact slice as not beyond it
        and conceals 39 macroblocks (0x101, 39, 3).
      - medium
@@ -320,9 +320,9 @@ what was expected against what was seen.
        macroblock counts as decoded. A copy of the model changed that way
        agrees with the block on ``dmg-retry-cabac`` and on the listed
        ``dmg-cabac-flip`` (CONCEALED 4 in picture 2, as the block reports).
-     - ``dmg-retry-cabac``; ``dmg-retry-cavlc`` and ``dmg-retry-mbaff`` run
-       the same damage under CAVLC
-     - run, ``dmg-retry-cabac`` fails and is listed as a known issue; the
+     - ``dmg-retry-cabac``, with ``dmg-retry-cavlc`` and ``dmg-retry-mbaff``
+       running the same damage under CAVLC
+     - run, ``dmg-retry-cabac`` fails and is listed as a known issue, the
        CAVLC runs pass
 
 The cases below were worked through the same way and held, so they are not
@@ -332,14 +332,14 @@ document, section 6.3.
 * A hardware or soft reset between the two bursts of a deblocking record,
   after the first write's B response or the first read's last beat, in
   progressive and MBAFF pictures.
-* SLVERR on the first or the second write burst of a deblocking record: the
-  picture completes with ERR_AXI and the counters agree with the responses
+* SLVERR on the first or the second write burst of a deblocking record. The
+  picture completes with ERR_AXI, and the counters agree with the responses
   given.
 * A slice that fails in its first macroblock followed by its intact copy,
   under CAVLC, progressive and MBAFF, in spilling pictures.
-* Damage in pictures whose line stores spill, where no slice is dropped:
-  lost slices, slices moved forward, bit flips and truncation inside MBAFF
-  pairs, and concealed gaps in both entropy modes.
+* Damage in pictures whose line stores spill and no slice is dropped (lost
+  slices, slices moved forward, bit flips and truncation inside MBAFF pairs,
+  concealed gaps), in both entropy modes.
 * The smallest spilling width (17 columns), progressive and MBAFF, with B
   pictures and temporal direct, and four descriptors queued on a spilling
   stream.
@@ -353,15 +353,19 @@ document, section 6.3.
 * The MBAFF slice-drop rule on the large build, with temporal direct, where
   first_mb_in_slice counts pairs.
 
-The budgets below were recomputed and agree with the architecture: 8 read
-slots at about 204 cycles carry 23.5 bursts per 600 cycles, and 32 slots the
-same per 150 cycles; at most 38 luma and 18 chroma picture rows of an MBAFF
-pair row are in flight against 64 and 32 write-back slots; the spill window
-of 16 slots covers the largest group of 4 columns and a look-ahead of 2; and
-every spill burst of section 6.7 of the Interface Specification is aligned to
-its size inside a 4 KB aligned region of 2,048 bytes per column. With one ID
-per store each way, the deblocking store spends two round trips per column on
-its reads and two on its writes, which at 200 cycles puts a floor of about
-410 cycles on each macroblock column of a spilling picture. That is within
-the 600-cycle target and is already listed in the Verification document,
-section 8.
+The budgets below were recomputed and agree with the architecture.
+
+* 8 read slots held about 204 cycles each carry 23.5 bursts per 600 cycles,
+  and 32 slots the same per 150 cycles.
+* At most 38 luma and 18 chroma picture rows of an MBAFF pair row are in
+  flight, against 64 and 32 write-back slots.
+* The spill window of 16 slots covers the largest group of 4 columns and a
+  look-ahead of 2.
+* Every spill burst of the Interface Specification, section 6.7, is aligned
+  to its size inside a 4 KB aligned region of 2,048 bytes per column.
+
+With one ID per store each way, the deblocking store spends two round trips
+per column on its reads and two on its writes. At 200 cycles this puts a
+floor of about 410 cycles on each macroblock column of a spilling picture,
+which is within the 600-cycle target and is already listed in the
+Verification document, section 8.

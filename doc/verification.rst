@@ -268,6 +268,11 @@ channel, ID and address. The checks are listed below.
    * - no spill read accepted while a spill write to any of its bytes waits
        for data or for its B response
      - sections 6.7, 8.4 (rule 3) and 9
+   * - no spill access in the large build or in a picture of at most 16
+       columns; every spill access inside its store's 512 bytes per column,
+       no write past the 17 beats of a deblocking record, every spill read
+       starting at a record (or 256 bytes into a deblocking record)
+     - section 6.7
    * - every 16-byte segment of the width written exactly once per picture,
        every motion record beat written exactly once
      - section 6.6 and 6.5

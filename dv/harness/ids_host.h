@@ -158,6 +158,7 @@ class Host {
 
   // Memory checks
   std::string check_access(const Access &access);
+  std::string spill_layout(const Access &access, const Job &job) const;
   void        on_write_address(uint32_t id, uint64_t addr);
   void        on_write_response(uint32_t id, uint64_t addr);
   void        check_write_coverage(Job &job);

@@ -17,6 +17,10 @@ constexpr uint64_t kPocTableOffset  = IDS_PARAM_POC_TABLE;
 constexpr uint64_t kPocTableBytes   = 0x400;
 constexpr uint64_t kDpbTableBytes   = IDS_NUM_SLOTS * IDS_DPB_SLOT_BYTES;
 constexpr uint64_t kSpillPerMbCol   = 2048;
+constexpr uint32_t kLineStoreMbs    = 16;  // small build window, wider pictures spill
+constexpr int      kSpillStores     = 4;
+constexpr uint64_t kLongSecondBurst = 256;      // second burst of a deblocking record
+constexpr uint64_t kLongRecordBytes = 17 * 16;  // deblocking record, 17 beats
 constexpr uint32_t kFullStrobe      = 0xFFFF;
 constexpr int      kShownMismatches = 4;
 
@@ -43,6 +47,28 @@ static bool is_reference(const SlotEntry &entry) {
 // ----------------------------------------------------------------------------
 // Address checks
 // ----------------------------------------------------------------------------
+// Spill region layout of the Interface Specification, section 6.7: four
+// stores of 512 bytes per column, records at STRIDE x c, the deblocking
+// record (17 beats) as two bursts at its slot and slot + 256
+std::string Host::spill_layout(const Access &access, const Job &job) const {
+  static const uint64_t kStride[kSpillStores] = {128, 64, 64, 512};
+  uint64_t store_bytes = kSpillPerMbCol / kSpillStores * job.width_mbs;
+  uint64_t begin       = access.addr;
+  uint64_t end         = access.addr + uint64_t(kBeatBytes) * access.beats;
+  if (begin < spill_base_ || end > spill_base_ + kSpillStores * store_bytes)
+    return "spill access outside the spill region";
+  uint64_t store  = (begin - spill_base_) / store_bytes;
+  uint64_t offset = begin - spill_base_ - store * store_bytes;
+  if (offset + (end - begin) > store_bytes)
+    return format("spill burst crosses the end of store %d", int(store));
+  uint64_t slot = offset % kStride[store];
+  if (store == kSpillStores - 1 && slot + (end - begin) > kLongRecordBytes)
+    return "spill access past the 17 beats of a deblocking record";
+  if (!access.write && slot != 0 && !(store == kSpillStores - 1 && slot == kLongSecondBurst))
+    return format("spill read of store %d not at the start of a record", int(store));
+  return "";
+}
+
 std::string Host::check_access(const Access &access) {
   Job     *job   = active_job();
   uint64_t begin = access.addr;
@@ -82,8 +108,8 @@ std::string Host::check_access(const Access &access) {
     }
     if (id < 0x20) {
       if (!bench_.small) return "spill read in the large build";
-      if (inside(spill_base_, kSpillPerMbCol * job->width_mbs)) return "";
-      return "spill read outside the spill region";
+      if (job->width_mbs <= kLineStoreMbs) return "spill read in a picture of at most 16 columns";
+      return spill_layout(access, *job);
     }
     if (access.beats != 4 && access.beats != 8) return "reference fill of neither 4 nor 8 beats";
     if (access.beats == 8) cover("reference_fill_8_beats");
@@ -133,8 +159,8 @@ std::string Host::check_access(const Access &access) {
   }
   if (id < 0x20) {
     if (!bench_.small) return "spill write in the large build";
-    if (inside(spill_base_, kSpillPerMbCol * job->width_mbs)) return "";
-    return "spill write outside the spill region";
+    if (job->width_mbs <= kLineStoreMbs) return "spill write in a picture of at most 16 columns";
+    return spill_layout(access, *job);
   }
   return "write on a reference fill ID";
 }

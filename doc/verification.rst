@@ -809,7 +809,7 @@ also runs every check of section 3.
      - R1, S3
    * - ``spill-split-hard-w``, ``spill-split-soft-w``, ``spill-split-hard-r``,
        ``spill-split-soft-r``
-     - each reset in picture 1 of a spilling picture (1920 and 2048 wide),
+     - each reset in picture 1 of a spilling picture (640 wide, 40 columns),
        at the first point after 20,000 or 25,000 cycles where the first
        burst of a deblocking record has its B response (``-w``) or its last
        read beat (``-r``), so the second burst is not yet issued. Then a
@@ -818,8 +818,8 @@ also runs every check of section 3.
      - R4, Rst
    * - ``spill-error-first``, ``spill-error-second``
      - SLVERR on the first or the second write burst of the deblocking
-       record of column 1 in every row of the last picture (1920 and 2048
-       wide). That picture must complete with ERR_AXI only and the error
+       record of column 1 in every row of the last picture (640 wide). That
+       picture must complete with ERR_AXI only and the error
        counter must match the responses given. Its frame is not compared,
        because the lost records change its pixels
      - full

@@ -117,6 +117,11 @@ The sets below were run on this revision by `make test`.
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 28 killed, 2 waived as equivalent (M13, M15), 0 failed | `make mutants` |
 
+The 32 top-level rows added by the review of the later architecture changes
+(`doc/verification.rst`, section 6.3) were run one at a time after that run,
+with `dv/tests/run_top.sh --only NAME`: 26 pass and 6 fail, each listed as a
+known issue, and `make streams-check` passed all of its cases.
+
 ## Repository
 
 | Folder | Contents |

@@ -1090,7 +1090,7 @@ Each line gives the reason.
      - The review of the later changes (Design Review Findings, section 4)
        worked cases through the architecture and interface documents only.
        It did not read the RTL, so its failing cases name the symptom at
-       the ports and checkers, not the cause. L1 and L2 are open.
+       the ports and checkers, not the cause. L1, L2 and L4 are open.
    * - Mutants
      - ``make mutants`` runs in CI over every unit. The table holds 30
        rows: M02, M09, M14 and M21 left it because their lines are gone

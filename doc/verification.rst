@@ -365,6 +365,14 @@ channel, ID and address. The checks are listed below.
    * - every write beat with all strobes set, except write-back beats beyond
        the width, whose strobes are zero
      - section 8.1
+   * - no spill read accepted while a spill write to any of its bytes waits
+       for data or for its B response
+     - sections 6.7, 8.4 (rule 3) and 9
+   * - no spill access in the large build or in a picture of at most 16
+       columns; every spill access inside its store's 512 bytes per column,
+       no write past the 17 beats of a deblocking record, every spill read
+       starting at a record (or 256 bytes into a deblocking record)
+     - section 6.7
    * - every 16-byte segment of the width written exactly once per picture,
        every motion record beat written exactly once
      - section 6.6 and 6.5
@@ -444,7 +452,8 @@ Each run reports the measurements listed below.
    * - reference bytes per inter macroblock
      - read beats on IDs 0x20 to 0x3F in P and B pictures times 16, divided
        by the inter macroblocks that ffmpeg's ``-debug mb_type`` log shows in
-       those pictures
+       those pictures, written by a single-threaded decode because a threaded
+       one may print a frame's map before the frame is decoded
    * - read occupancy
      - outstanding reads, mean over all cycles and peak
    * - spill bytes per macroblock
@@ -564,8 +573,8 @@ The requirements and findings that the tests cover are named as listed below.
    * - Rst
      - the requirement to test each reset alone, in mid-traffic, with an
        access in the first cycle after it
-   * - F1 to F14, S1 to S5
-     - the findings of the design review
+   * - F1 to F14, S1 to S5, L1 to L3
+     - the findings of the design review, L for the review of later changes
 
 6.3 Tests
 ---------
@@ -897,6 +906,84 @@ also runs every check of section 3.
        not a controlled pattern
      - full
      - R1, corner cases
+   * - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-wide-gap``,
+       ``dmg-wide-outside``, ``dmg-wide-cavlc-4-large``,
+       ``dmg-wide-cabac-3-large``
+     - x264 IBBP streams of 320x64 (20 columns, so the small build's line
+       stores spill) with three slices per picture, damaged like the
+       ``dmg-cavlc`` rows: every kind at seeds 4 (CAVLC) and 3 (CABAC), lost
+       slices and slices moved forward only (``gap``), and first_mb_in_slice
+       outside the picture or 2 to the power 16 past the slice's own address
+       (``outside`` and ``wrap`` kinds). Small build, and the first two also
+       on the large build. Against the model and its picture status
+     - full
+     - R6, R4, L1, L2
+   * - ``dmg-retry-cavlc``, ``dmg-retry-cabac``, ``dmg-retry-mbaff``
+     - the ``retry`` damage kind on the 320x64 and MBAFF 320x96 streams:
+       a copy of a slice cut after its header, so it fails in its first
+       macroblock, followed by the intact slice, which must be decoded.
+       CAVLC on the small build, CABAC on the large build, MBAFF CAVLC on
+       the small build
+     - full
+     - R6, L4
+   * - ``dmg-mbaff-cabac-3``, ``dmg-mbaff-cavlc-7``, ``dmg-mbaff-gap``,
+       ``dmg-mbaff-cabac-split``, ``dmg-mbaff-temporal-4``,
+       ``dmg-mbaff-cabac-3-large``, ``dmg-mbaff-outside``
+     - x264 MBAFF IBBP streams of 320x96 (20 pair columns) with three slices
+       per picture, damaged in the same way: every kind in both entropy
+       modes, lost and forward-moved slices, bit flips and truncation only
+       (``split``, errors inside pairs), every kind under temporal direct,
+       and first_mb_in_slice past the pairs of the picture. Small build,
+       except ``-temporal-4``, ``-cabac-3-large`` and ``-outside``
+     - full
+     - R6, R4, L1, L2
+   * - ``sg-listmod-temporal-mbaff``, ``sg-listmod-temporal-mbaff-small``
+     - an x264 MBAFF CABAC stream of 176x144 with temporal direct and five
+       slices per picture, rewritten so that slices 1 and 3 of each B
+       picture name another RefPicList1[0], so the co-located pairs are
+       refetched at every slice boundary. Both builds, against ffmpeg
+     - full
+     - R1, S3
+   * - ``spill-split-hard-w``, ``spill-split-soft-w``, ``spill-split-hard-r``,
+       ``spill-split-soft-r``
+     - each reset in picture 1 of a spilling picture (640 wide, 40 columns),
+       at the first point after 20,000 or 25,000 cycles where the first
+       burst of a deblocking record has its B response (``-w``) or its last
+       read beat (``-r``), so the second burst is not yet issued. Then a
+       clean decode
+     - full
+     - R4, Rst
+   * - ``spill-error-first``, ``spill-error-second``
+     - SLVERR on the first or the second write burst of the deblocking
+       record of column 1 in every row of the last picture (640 wide). That
+       picture must complete with ERR_AXI only and the error
+       counter must match the responses given. Its frame is not compared,
+       because the lost records change its pixels
+     - full
+     - R4, R6
+   * - ``spill-17-cols``, ``mbaff-spill-17-cols``
+     - 17 columns, the narrowest picture that spills, CABAC IBBP with
+       temporal direct, progressive and MBAFF, small build
+     - full
+     - R4
+   * - ``spill-queue4``, ``mbaff-spill-reset-soft``
+     - four descriptors queued on a spilling CABAC IBBP stream of 320x64
+       with two slices per picture, and a soft reset between the two write
+       bursts of a deblocking record in an MBAFF picture of 512x64, small
+       build
+     - full
+     - R4, Rst
+   * - ``sg-deblock2-wide``, ``sg-mbaff-deblock2-wide``
+     - x264 CABAC IBBP streams of 320x64 and MBAFF 320x96 rewritten to
+       disable_deblocking_filter_idc 2 in every slice, so top edges on slice
+       boundaries meet rows that were spilled. Small build, against ffmpeg
+     - full
+     - R1, R4
+   * - ``cavlc-qp1-noise``, ``cavlc-qp1-noise-8x8``
+     - CAVLC I and P at QP 1 on noise, 4x4 and 8x8 transforms, about 5,000
+       levels per stream with level_prefix 15 (none above 15), both builds
+     - full
+     - R1
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
      - CABAC I and P pictures
      - later
@@ -1054,14 +1141,19 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - Spill order on damaged streams
-     - Found by reasoning, not by a test. In a picture wider than 16
-       columns on the small build, a slice that starts at or before a
-       decoded macroblock would move the entropy context store's write
-       position back, and the line store checker would stop the simulation.
-       Both entropy decoders now drop such a slice, but no damaged stream is
-       run wider than 16 columns to confirm it. The empty entries that ``ids_mbp`` writes for pairs no slice
-       covered are written only in spilling pictures. Enabled in narrow
+   * - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-mbaff-cabac-3``
+     - Design review finding L1. In a small build picture wider than 16
+       columns a slice that is dropped, because it starts at or before a
+       decoded macroblock, still writes one record into the entropy context
+       store at its own first column, and the line store checkers stop the
+       run: ``a_write_order`` in picture 2 of ``dmg-wide-cavlc-4`` (column 0
+       written, 9 due) and picture 1 of ``dmg-mbaff-cabac-3`` (pair column
+       8 written, 0 due), ``a_credit_window`` of spill store 1 in picture 3
+       of ``dmg-wide-cabac-3``. The same streams pass on the large build.
+       Lost slices and forward-moved slices in spilling pictures pass
+       (``dmg-wide-gap``, ``dmg-mbaff-gap``). The empty entries that
+       ``ids_mbp`` writes for pairs no slice covered are written only in
+       spilling pictures. Enabled in narrow
        pictures as well, on a revision whose motion store read its window
        one cycle later, they made the small ``test-mbp`` run (seeds 3 and 7)
        stop making progress in a damaged picture, with every macroblock out
@@ -1111,6 +1203,29 @@ Each line gives the reason.
        coverage, the address checks and the pictures that follow are
        checked in every case. Errors on the status record write and on
        stream reads are not injected.
+   * - ``dmg-wide-outside``, ``dmg-mbaff-outside``
+     - Design review finding L2. A slice whose first_mb_in_slice lies
+       outside the picture is dropped and concealed correctly, but the
+       picture is flagged SYNTAX where the Interface Specification, section
+       10.2, gives SLICE_DROP (ERR_FLAGS 0x006 against 0x104 in picture 1 of
+       both). Frames, CONCEALED and SLICE_COUNT match.
+   * - ``dmg-retry-cabac``
+     - Design review finding L4, a fault of the reference model. The model
+       keeps a CABAC macroblock whose decoding read past the end of the NAL
+       unit and flags the next one, so in pictures 1, 2, 3 and 5 it drops
+       the intact copy of the cut slice and conceals 39 or 19 macroblocks,
+       where the block, following the Interface Specification, section 10.2,
+       conceals nothing and decodes the intact copy. A copy of the model
+       that tests the read past the end before the macroblock counts as
+       decoded matches the block on this stream and on ``dmg-cabac-flip``.
+   * - Spill error responses
+     - An AXI error on a spill burst is flagged and counted like any other
+       and the burst counts as done, so the picture completes.
+       ``spill-error-first`` and ``spill-error-second`` inject SLVERR on one
+       burst of a deblocking record in every row of the last picture and
+       check completion, ERR_AXI and the error counter. The frame of that
+       picture is not compared, because the stale neighbour data changes
+       its pixels, and no error is injected on a spill read.
    * - Two-burst spill records
      - The deblocking record of 17 beats is the only record that travels
        as two bursts. Its path is tested at the top level only
@@ -1127,6 +1242,8 @@ Each line gives the reason.
        record with SLVERR and ``spill-err-rw-2048`` the second write burst of
        one with DECERR, each with the first burst of the record answered
        normally.
+       ``spill-split-*`` reset the block between the two bursts of a record
+       and ``spill-error-*`` give one of the two write bursts SLVERR.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -1159,11 +1276,10 @@ Each line gives the reason.
        synthesized unit by unit in part only. Placement and routing have been
        run for the CABAC arithmetic engine alone (``make synth-unit``).
    * - Review of later architecture changes
-     - The row spill engine with its two-burst records, MBAFF deblocking
-       and its write-back order, the CAVLC residual pipeline and the
-       co-located staging rule changed the architecture after the design
-       review. No review by reviewers outside that work has been held on
-       them yet, so the design review document has no rows for them.
+     - The review of the later changes (Design Review Findings, section 4)
+       worked cases through the architecture and interface documents only.
+       It did not read the RTL, so its failing cases name the symptom at
+       the ports and checkers, not the cause. L1, L2 and L4 are open.
    * - Mutants
      - ``make mutants`` runs in CI over every unit. The table holds 30
        rows: M02, M09, M14 and M21 left it because their lines are gone
@@ -1192,15 +1308,6 @@ Each line gives the reason.
        ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the ``sg-mbaff``
        rows, which were not reached. The other small build MBAFF rows were
        not run at these seeds.
-   * - Inter macroblock count of the reference-read figure
-     - The harness counts inter macroblocks in ffmpeg's ``-debug mb_type``
-       log, which ``run_top.sh`` writes with ffmpeg's default frame threads.
-       A frame's map is then sometimes printed before the frame is decoded,
-       with every macroblock shown as ``>?`` and counted as inter. Two runs
-       of ``mbaff-cabac-spatial`` on one build gave 822.5 and 821.6
-       reference bytes per inter macroblock at equal cycle counts. Cycles
-       and frames are not affected. Writing the log from a single-threaded
-       decode (``-threads 1``) is the likely fix and has not been tried.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

@@ -13,9 +13,14 @@ namespace ids_sg {
 
 namespace {
 
-enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kKinds };
+enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kOutside, kWrap, kRetry, kKinds };
 
-const char *const kKindNames[kKinds] = {"flip", "trunc", "drop", "repeat", "firstmb", "overrun"};
+// "all" stops before outside, wrap and retry, so that older seeds keep their
+// streams
+constexpr int kAllKinds = kOutside;
+
+const char *const kKindNames[kKinds] = {"flip",    "trunc",   "drop", "repeat", "firstmb",
+                                        "overrun", "outside", "wrap", "retry"};
 
 struct SliceNal {
     Nal         nal;
@@ -28,6 +33,7 @@ struct SliceNal {
     size_t      data_start = 0;
     size_t      stop_bit   = 0;
     int         units      = 0;  // first_mb_in_slice range of the picture
+    bool        mbaff      = false;
 };
 
 struct Plan {
@@ -37,7 +43,7 @@ struct Plan {
 
 bool parse_kinds(const std::string &text, std::vector<Kind> &kinds) {
     if (text == "all") {
-        for (int k = 0; k < kKinds; ++k) kinds.push_back(Kind(k));
+        for (int k = 0; k < kAllKinds; ++k) kinds.push_back(Kind(k));
         return true;
     }
     std::istringstream in(text);
@@ -123,6 +129,7 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
             s.data_start = r.pos();
             s.stop_bit   = r.stop_bit();
             s.units      = s.sps.width_mbs * s.sps.height_mbs / (s.sps.mbaff ? 2 : 1);
+            s.mbaff      = s.sps.mbaff;
             if (s.header.first_mb == 0) slice_count.push_back(0);
             if (slice_count.empty()) {
                 error = "stream starts inside a picture";
@@ -219,6 +226,34 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
                 lines << " first_mb=" << sh.first_mb << "->" << sh.first_mb + shift;
                 sh.first_mb += shift;
                 append_nal(out, s.nal.ref_idc, s.nal.type, rebuild_slice(s, sh));
+                break;
+            }
+            case kOutside: {
+                // Past the pairs of an MBAFF picture but below its macroblock count
+                int value = rng.range(s.units, 2 * s.units - 1);
+                lines << " first_mb=" << sh.first_mb << "->" << value;
+                sh.first_mb = value;
+                append_nal(out, s.nal.ref_idc, s.nal.type, rebuild_slice(s, sh));
+                break;
+            }
+            case kWrap: {
+                // The slice's own address plus 2^16 macroblocks
+                int value = sh.first_mb + (s.mbaff ? 1 << 15 : 1 << 16);
+                lines << " first_mb=" << sh.first_mb << "->" << value;
+                sh.first_mb = value;
+                append_nal(out, s.nal.ref_idc, s.nal.type, rebuild_slice(s, sh));
+                break;
+            }
+            case kRetry: {
+                // A copy cut after its header fails in its first macroblock,
+                // so the intact slice that follows starts past the last
+                // decoded macroblock and must be decoded
+                BitWriter w;
+                write_slice_header(w, s.sps, s.pps, sh);
+                if (s.pps.cabac) w.align_one();
+                w.trailing();
+                append_nal(out, s.nal.ref_idc, s.nal.type, w.data());
+                append_nal(out, s.nal.ref_idc, s.nal.type, rbsp);
                 break;
             }
             case kKinds:

@@ -74,7 +74,12 @@ says otherwise.
 Not done yet: timing closure (the CAVLC decoder's loop to the bit window
 misses 3.0 ns, and the whole design has not been timed on this revision),
 CAVLC at about one coefficient per cycle, and one damaged-stream case that
-still differs from the reference model. The full list is in
+still differs from the reference model. In a small build picture wider than
+16 macroblocks a dropped slice breaks the write order of the entropy context
+line store, and a slice whose first_mb_in_slice lies outside the picture is
+flagged as a syntax error instead of a dropped slice. The reference model
+keeps a CABAC macroblock that read past the end of its NAL unit, which the
+interface specification conceals. The full list is in
 `doc/verification.rst`, section 8.
 
 ## Measured results
@@ -111,6 +116,11 @@ The sets below were run on this revision by `make test`.
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 151 passed, 0 failed, 2 expected failures (`dmg-cabac-16`, `dmg-cabac-flip`), 47 of 47 cover points | `make test-top-all` |
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 28 killed, 2 waived as equivalent (M13, M15), 0 failed | `make mutants` |
+
+The 32 top-level rows added by the review of the later architecture changes
+(`doc/verification.rst`, section 6.3) were run one at a time after that run,
+with `dv/tests/run_top.sh --only NAME`: 26 pass and 6 fail, each listed as a
+known issue, and `make streams-check` passed all of its cases.
 
 ## Repository
 

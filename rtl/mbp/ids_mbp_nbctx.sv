@@ -219,10 +219,13 @@ module ids_mbp_nbctx
         end
 
         // Gap entries only keep the spill order, and a slice that starts
-        // past the picture takes none.
+        // past the picture takes none. A slice behind the position is
+        // dropped by the entropy decoder and must not move it back.
         ST_POS: begin
           if (spill_mode && (pos_pair < first_pair) && !past_end) begin
             state <= ST_GAP;
+          end else if (first_pair < pos_pair) begin
+            state <= ST_PUSH;
           end else begin
             pos_x    <= MB_X_W'(div_rem);
             pos_y    <= div_quot;

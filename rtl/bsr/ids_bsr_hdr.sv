@@ -297,8 +297,8 @@ module ids_bsr_hdr
             if (rd_ack) begin
               first_mb <= MB_ADDR_W'(first_mb_scaled);
               if (first_mb_scaled >= 33'(pic_size_mbs)) begin
-                err[ERR_SYNTAX] <= 1'b1;
-                state_q         <= H_ABORT;
+                err[ERR_SLICE_DROP] <= 1'b1;
+                state_q             <= H_ABORT;
               end else begin
                 state_q <= H_SLICE_TYPE;
               end

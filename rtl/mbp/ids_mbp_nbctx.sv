@@ -157,9 +157,10 @@ module ids_mbp_nbctx
       ((syn.kind == SYN_SLICE_START) || (tok_ready && line_wr_ready && !tail_fill));
 
   // Pairs that no slice covered take an empty store entry, so the store sees
-  // every column of a row in order.
+  // every column of a row in order. Each waits for the record above, because
+  // its write releases that record's window slot.
   assign gap_wr = (((state == ST_GAP) && (pos_pair != first_pair)) || (state == ST_TAIL)) &&
-      !past_end && line_wr_ready;
+      !past_end && line_wr_ready && line_rd_ready;
   assign pos_step = (syn_mb && (!mbaff || mb_bottom)) || gap_wr;
 
   always_ff @(posedge clk) begin

@@ -16,6 +16,7 @@ enum {
     E_SYNTAX      = 1,
     E_AXI         = 5,
     E_REF_MISSING = 7,
+    E_SLICE_DROP  = 8,
     E_UNSUPPORTED = 9
 };
 
@@ -546,7 +547,7 @@ inline void parse_slice(const Nal &n, const Params &p, Slice &s) {
 
     s.first_mb = r.ue();
     if (rd_bad()) return;
-    if ((uint64_t(s.first_mb) << p.mbaff) >= uint64_t(pic_size)) return fail(E_SYNTAX);
+    if ((uint64_t(s.first_mb) << p.mbaff) >= uint64_t(pic_size)) return fail(E_SLICE_DROP);
     s.type_raw = int(r.ue());
     if (rd_bad()) return;
     if (s.type_raw > 9) return fail(E_SYNTAX);

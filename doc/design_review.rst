@@ -269,12 +269,13 @@ what was expected against what was seen.
        line store checkers stop each run. The same three streams decode
        correctly on the large build.
      - high
-     - Open. The drop has to be decided before ``ids_mbp`` writes anything
-       for the slice, in spilling pictures as in narrow ones.
+     - The entropy neighbour context in ``ids_mbp`` keeps its store
+       position at a slice start behind it, so a dropped slice writes
+       nothing. Gap entries also wait for the record above, because each
+       one releases that record's window slot.
      - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-mbaff-cabac-3``,
        and the same streams on the large build (``-large``)
-     - run, the three fail and are listed as known issues, the large build
-       runs pass
+     - run, all pass
    * - L2
      - A slice whose first_mb_in_slice lies outside the picture (80 to 159
        in a 20x4 picture, 60 to 119 pairs in a 20x6 MBAFF picture, or
@@ -285,11 +286,11 @@ what was expected against what was seen.
        0x104, and after nine pictures ERR_COUNT1 reads 6 and ERR_COUNT8 0
        against 0 and 6. Frames, CONCEALED and SLICE_COUNT match.
      - low
-     - Open. The specification stands, so the block must report
-       SLICE_DROP.
+     - The specification stands. ``ids_bsr`` flags SLICE_DROP for a
+       first_mb_in_slice outside the picture.
      - ``dmg-wide-outside`` (small build), ``dmg-mbaff-outside`` (large
-       build)
-     - run, both fail and are listed as known issues
+       build), ``test-bsr``
+     - run, all pass
    * - L3
      - The read budget of the small build at full width gives the line
        store spill 2.0 bursts per macroblock, but its own basis (1/2 + 1/4 +

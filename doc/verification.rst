@@ -1141,60 +1141,15 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-mbaff-cabac-3``
-     - Design review finding L1. In a small build picture wider than 16
-       columns a slice that is dropped, because it starts at or before a
-       decoded macroblock, still writes one record into the entropy context
-       store at its own first column, and the line store checkers stop the
-       run: ``a_write_order`` in picture 2 of ``dmg-wide-cavlc-4`` (column 0
-       written, 9 due) and picture 1 of ``dmg-mbaff-cabac-3`` (pair column
-       8 written, 0 due), ``a_credit_window`` of spill store 1 in picture 3
-       of ``dmg-wide-cabac-3``. The same streams pass on the large build.
-       Lost slices and forward-moved slices in spilling pictures pass
-       (``dmg-wide-gap``, ``dmg-mbaff-gap``). The empty entries that
-       ``ids_mbp`` writes for pairs no slice covered are written only in
-       spilling pictures. Enabled in narrow
-       pictures as well, on a revision whose motion store read its window
-       one cycle later, they made the small ``test-mbp`` run (seeds 3 and 7)
-       stop making progress in a damaged picture, with every macroblock out
-       and one partition marker missing. The cause was not found, so the
-       same can happen in a damaged spilling picture.
-   * - ``trunc-p-1920``
-     - A P picture of 120x4 macroblocks on the small build (CAVLC, picture 1
-       of the stream) whose slice is cut to 30 percent of its bytes hangs
-       at its end. Every write-back beat and every co-located record beat of
-       the picture lands and has its B response, then no AXI transfer
-       follows for 100,000 cycles, nothing is outstanding, STATUS reads
-       0x101 and no status record is written. The same cut in the I picture
-       (``trunc-i-1920``, 344 macroblocks concealed as mid-grey) and in a P
-       picture of 16 columns, which makes no spill access (``trunc-p-256``,
-       47 macroblocks concealed from the reference), completes with TRUNC,
-       and so does the same picture on the large build
-       (``trunc-p-1920-large``, 282 macroblocks concealed). The small build
-       hangs alike at harness seeds 1, 2 and 3 (``--seeds 2,3``). In probes
-       with ``--truncate-percent``, the P picture cut to 90 percent conceals
-       32 macroblocks of its last row, whose records are not spilled, and
-       completes, and cut to 60 percent it hangs as at 30 percent. Concealment from a reference in a
-       macroblock row whose line stores are spilled is the suspect, which
-       the item on spill order above already feared. Not yet analysed.
-   * - ``spill-err-rw-1920``, ``spill-err-rw-1920-s4``,
-       ``spill-err-w-1920-s4``, ``spill-err-r-2048-s4``
-     - Hang as ``trunc-p-1920`` does, each in a P picture after an error on
-       a spill burst of the entropy context store (store 1) that carries
-       record row 0. The bursts are writes with SLVERR under CABAC
-       (``spill-err-rw-1920``, columns 100 to 103, and
-       ``spill-err-rw-1920-s4``, column 87) and under CAVLC
-       (``spill-err-w-1920-s4``, column 87), and a read with DECERR under
-       CABAC (``spill-err-r-2048-s4``, column 55). ``spill-err-rw-1920``
-       passes with only its first two errors, on stores 2 and 3
-       (``--inject-count 2``). Store 1 errors in I pictures passed
-       (``spill-err-rw-2048-s4``, and a probe of the
-       ``spill-err-w-1920-s4`` point in picture 0), and so did a store 1
-       read of record row 2 in a P picture (``spill-err-rw-1920-s2``), with
-       SYNTAX flagged and 31 macroblocks of the last row concealed. The
-       stale or zeroed entropy context presumably makes the P picture
-       conceal from row 1 on, which then hangs as in ``trunc-p-1920``. Not
-       yet analysed.
+   * - Gap entries in narrow pictures
+     - The empty entries that ``ids_mbp`` writes into the entropy context
+       store for pairs no slice covered, and for pairs concealed after the
+       last slice of a picture, are written only in spilling pictures.
+       Enabled in narrow pictures as well, on a revision whose motion store
+       read its window one cycle later, they made the small ``test-mbp`` run
+       (seeds 3 and 7) stop making progress in a damaged picture, with every
+       macroblock out and one partition marker missing. The cause was not
+       found.
    * - Error responses in damaged pictures
      - The injected spill errors of ``spill-err-*`` leave the frames from
        the first damaged row open (section 3.1), and the rows draw their
@@ -1203,12 +1158,6 @@ Each line gives the reason.
        coverage, the address checks and the pictures that follow are
        checked in every case. Errors on the status record write and on
        stream reads are not injected.
-   * - ``dmg-wide-outside``, ``dmg-mbaff-outside``
-     - Design review finding L2. A slice whose first_mb_in_slice lies
-       outside the picture is dropped and concealed correctly, but the
-       picture is flagged SYNTAX where the Interface Specification, section
-       10.2, gives SLICE_DROP (ERR_FLAGS 0x006 against 0x104 in picture 1 of
-       both). Frames, CONCEALED and SLICE_COUNT match.
    * - ``dmg-retry-cabac``
      - Design review finding L4, a fault of the reference model. The model
        keeps a CABAC macroblock whose decoding read past the end of the NAL

@@ -212,9 +212,109 @@ and ``bframes-spatial-s2`` hung in a B picture on the co-located prefetch in
 ``ids_mbp``, and ``weightb-implicit-s4`` and ``-s5`` stopped at cycle 1 on
 the ``ids_bsr`` checker before the checkers waited for reset.
 
+A seed sweep is run with ``dv/tests/run_top.sh --seeds 2,3,4,5
+--both-builds``. Every row of the selected sets runs once per seed, named
+``NAME-sSEED``, and also on the other build where the row allows it, named
+``NAME-BUILD-sSEED``. A row runs on the small build only up to 2,048 pixels
+wide, and a row that aims stalls or errors at spill traffic runs there only.
+Rows without a simulation are left out, and a row that differs from an
+earlier one only in its seed or build runs once. A sweep run that fails
+becomes a row of the full set under its sweep name.
+
+The sweeps listed below were run with ``--jobs 1`` on the RTL before the
+split of ``ids_cabac_mbctx`` from ``ids_cabac_mb``, the split of
+``ids_dbf_edge`` from ``ids_dbf`` and the intra fixes that came with them,
+and have not been repeated since. The default set rows that predate the
+error injection ran on harness binaries built before it, 33 rows on their
+own build and 24 on the other.
+``wide-3840`` (large only) and the four stall rows (small only) have no
+other build, and ``i64-cavlc``, ``reject`` and ``pow2-large`` each have a
+twin on the other build that ran once. The second sweep listed the error
+injection rows as well, which those binaries could not run (32 runs stopped
+on the unknown option). They are not counted there and were swept on the
+current harness instead. The truncation rows were not swept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Sweep
+     - Runs
+     - Result
+   * - default set without the error injection rows, seeds 2 and 3, both
+       builds
+     - 114
+     - 114 passed
+   * - the same, seeds 4 and 5
+     - 114
+     - 114 passed
+   * - ``spill-err-*``, ``wb-err*`` and ``col-err-*``, seeds 2 to 5, both
+       builds where the row allows
+     - 48
+     - 44 passed, 4 failed: ``spill-err-w-1920-s4``,
+       ``spill-err-r-2048-s4``, ``spill-err-rw-1920-s4`` and
+       ``spill-err-rw-1920-s3``, which is the row ``spill-err-rw-1920``
+       itself (section 8)
+
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
 dropped.
+
+Error responses can also be aimed at one picture's decode traffic with
+``--inject-error``. The picture is the first at or after ``--inject-picture``
+(for co-located reads, the first B picture from there), and
+``--inject-count`` bursts of it are answered with ``--inject-resp`` (SLVERR or
+DECERR) at points drawn from the seed. The kinds of traffic are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Traffic
+     - Burst that gets the error
+   * - ``spill-write``, ``spill-read``, ``spill``
+     - the spill write or read (``spill`` alternates, writes first) that
+       carries the record of a drawn store, record row and column, and for
+       the deblocking store the first or second burst. The testbench counts the
+       passes of each store over the row from the addresses, a pass starting
+       where a burst's column does not lie beyond the last one, and checks
+       that each store made HEIGHT_MBS - 1 passes each way in the picture
+   * - ``writeback``
+     - a drawn write-back burst of the picture, in the order of its AW,
+       among the 24 x HEIGHT_MBS x ceil(WIDTH_MBS / 4) bursts a picture makes
+   * - ``colocated-read``
+     - one of the first eight co-located read bursts of the picture, by
+       number
+
+The checks of an injected picture follow the Interface Specification,
+section 10.2. The picture completes with a status record, its interrupt
+sets PIC_ERROR and no other interrupt does, RESULT has ERROR set and
+ERR_FLAGS has AXI set. After write-back and co-located errors ERR_FLAGS is
+AXI alone and CONCEALED is zero. After spill errors the stream classes
+(TRUNC, SYNTAX, MB_COUNT, CABAC_TERM and RANGE) may also be set, because the
+entropy decoder then works from zeroed or stale neighbour context, and
+CONCEALED must be zero unless one of them is. ERR_COUNT5 must equal the
+number of error responses, and a stream class counts at least once per
+picture that reported it and zero when none did. Every other check of
+section 3.2 stays on, write coverage, addresses and the end-of-run state
+included, and every drawn point must be reached before the picture's status
+write, or the test fails.
+
+``--truncate-picture N`` cuts the last slice of picture N to
+``--truncate-percent`` (30) percent of its bytes. The picture must complete
+with a stream class flagged, no other class and at least one concealed
+macroblock, its frame and the pictures that refer to it are not compared,
+and the counters are checked as after spill errors.
+
+Frames are compared except for the samples that the errors leave open.
+In a picture with spill errors these are the macroblock rows from the
+lowest record row that took an error, because that row's deblocked bottom
+lines and every later row depend on the record. After a write-back error they
+are the 64 bytes of each burst whose data the model dropped. A B picture with
+co-located read errors is not compared. A later picture that refers to a
+picture with open samples is not compared either, so the rows inject into a
+picture that an IDR picture follows or that no later picture refers to, and
+the pictures after it show that decoding recovers bit-exactly.
 
 3.2 Checks
 ----------
@@ -265,6 +365,14 @@ channel, ID and address. The checks are listed below.
    * - every write beat with all strobes set, except write-back beats beyond
        the width, whose strobes are zero
      - section 8.1
+   * - no spill read accepted while a spill write to any of its bytes waits
+       for data or for its B response
+     - sections 6.7, 8.4 (rule 3) and 9
+   * - no spill access in the large build or in a picture of at most 16
+       columns; every spill access inside its store's 512 bytes per column,
+       no write past the 17 beats of a deblocking record, every spill read
+       starting at a record (or 256 bytes into a deblocking record)
+     - section 6.7
    * - every 16-byte segment of the width written exactly once per picture,
        every motion record beat written exactly once
      - section 6.6 and 6.5
@@ -465,8 +573,8 @@ The requirements and findings that the tests cover are named as listed below.
    * - Rst
      - the requirement to test each reset alone, in mid-traffic, with an
        access in the first cycle after it
-   * - F1 to F14, S1 to S5
-     - the findings of the design review
+   * - F1 to F14, S1 to S5, L1 to L3
+     - the findings of the design review, L for the review of later changes
 
 6.3 Tests
 ---------
@@ -568,6 +676,41 @@ also runs every check of section 3.
        cycles in, with spill reads and writes in flight, then a clean decode
      - default
      - R4, Rst, F7
+   * - ``spill-err-w-1920``, ``spill-err-r-2048``, ``spill-err-rw-1920``,
+       ``spill-err-rw-2048``
+     - error responses on the row spill traffic of the small build at 1920
+       and 2048 wide (section 3.1): two spill writes with SLVERR under
+       CAVLC, two spill reads with DECERR under CABAC, and two writes and two
+       reads in the last P picture under CABAC, each in a P picture that an
+       IDR picture follows, and two writes or reads with DECERR in the first
+       I picture, whose P picture is not compared and whose following IDR
+       picture is
+     - default
+     - R6, R4, R3
+   * - ``wb-err``, ``wb-err-1920``
+     - error responses on three write-back bursts of a P picture at 96x64
+       (large build) and on four of a spilling P picture at 1920 wide (small
+       build, DECERR), every other sample compared
+     - default
+     - R6, R3
+   * - ``col-err-temporal``, ``col-err-spatial``
+     - error responses on two co-located reads of a non-reference B
+       picture under temporal direct (large build) and spatial direct
+       (small build, DECERR); the B picture itself is not compared, every
+       reference read must still land in a reference buffer
+     - default
+     - R6, R3, Inv3
+   * - ``trunc-p-1920``, ``trunc-i-1920``, ``trunc-p-256``,
+       ``trunc-p-1920-large``
+     - the last slice of one picture cut to 30 percent (section 3.1), CAVLC:
+       a P picture and an I picture 1920 wide on the small build, which
+       spill their line stores, a P picture 256 wide on the small build,
+       which does not, and the same P picture 1920 wide on the large build,
+       which has no spill either. The
+       picture completes with TRUNC or another stream class and concealed
+       macroblocks, and the IDR picture after it matches
+     - default
+     - R6, R4
    * - ``reject``, ``reject-small``
      - every set-up check of the Interface Specification, section 5.2, alone
        and two together, error responses on the parameter block and DPB
@@ -763,6 +906,84 @@ also runs every check of section 3.
        not a controlled pattern
      - full
      - R1, corner cases
+   * - ``dmg-wide-cavlc-4``, ``dmg-wide-cabac-3``, ``dmg-wide-gap``,
+       ``dmg-wide-outside``, ``dmg-wide-cavlc-4-large``,
+       ``dmg-wide-cabac-3-large``
+     - x264 IBBP streams of 320x64 (20 columns, so the small build's line
+       stores spill) with three slices per picture, damaged like the
+       ``dmg-cavlc`` rows: every kind at seeds 4 (CAVLC) and 3 (CABAC), lost
+       slices and slices moved forward only (``gap``), and first_mb_in_slice
+       outside the picture or 2 to the power 16 past the slice's own address
+       (``outside`` and ``wrap`` kinds). Small build, and the first two also
+       on the large build. Against the model and its picture status
+     - full
+     - R6, R4, L1, L2
+   * - ``dmg-retry-cavlc``, ``dmg-retry-cabac``, ``dmg-retry-mbaff``
+     - the ``retry`` damage kind on the 320x64 and MBAFF 320x96 streams:
+       a copy of a slice cut after its header, so it fails in its first
+       macroblock, followed by the intact slice, which must be decoded.
+       CAVLC on the small build, CABAC on the large build, MBAFF CAVLC on
+       the small build
+     - full
+     - R6, L4
+   * - ``dmg-mbaff-cabac-3``, ``dmg-mbaff-cavlc-7``, ``dmg-mbaff-gap``,
+       ``dmg-mbaff-cabac-split``, ``dmg-mbaff-temporal-4``,
+       ``dmg-mbaff-cabac-3-large``, ``dmg-mbaff-outside``
+     - x264 MBAFF IBBP streams of 320x96 (20 pair columns) with three slices
+       per picture, damaged in the same way: every kind in both entropy
+       modes, lost and forward-moved slices, bit flips and truncation only
+       (``split``, errors inside pairs), every kind under temporal direct,
+       and first_mb_in_slice past the pairs of the picture. Small build,
+       except ``-temporal-4``, ``-cabac-3-large`` and ``-outside``
+     - full
+     - R6, R4, L1, L2
+   * - ``sg-listmod-temporal-mbaff``, ``sg-listmod-temporal-mbaff-small``
+     - an x264 MBAFF CABAC stream of 176x144 with temporal direct and five
+       slices per picture, rewritten so that slices 1 and 3 of each B
+       picture name another RefPicList1[0], so the co-located pairs are
+       refetched at every slice boundary. Both builds, against ffmpeg
+     - full
+     - R1, S3
+   * - ``spill-split-hard-w``, ``spill-split-soft-w``, ``spill-split-hard-r``,
+       ``spill-split-soft-r``
+     - each reset in picture 1 of a spilling picture (640 wide, 40 columns),
+       at the first point after 20,000 or 25,000 cycles where the first
+       burst of a deblocking record has its B response (``-w``) or its last
+       read beat (``-r``), so the second burst is not yet issued. Then a
+       clean decode
+     - full
+     - R4, Rst
+   * - ``spill-error-first``, ``spill-error-second``
+     - SLVERR on the first or the second write burst of the deblocking
+       record of column 1 in every row of the last picture (640 wide). That
+       picture must complete with ERR_AXI only and the error
+       counter must match the responses given. Its frame is not compared,
+       because the lost records change its pixels
+     - full
+     - R4, R6
+   * - ``spill-17-cols``, ``mbaff-spill-17-cols``
+     - 17 columns, the narrowest picture that spills, CABAC IBBP with
+       temporal direct, progressive and MBAFF, small build
+     - full
+     - R4
+   * - ``spill-queue4``, ``mbaff-spill-reset-soft``
+     - four descriptors queued on a spilling CABAC IBBP stream of 320x64
+       with two slices per picture, and a soft reset between the two write
+       bursts of a deblocking record in an MBAFF picture of 512x64, small
+       build
+     - full
+     - R4, Rst
+   * - ``sg-deblock2-wide``, ``sg-mbaff-deblock2-wide``
+     - x264 CABAC IBBP streams of 320x64 and MBAFF 320x96 rewritten to
+       disable_deblocking_filter_idc 2 in every slice, so top edges on slice
+       boundaries meet rows that were spilled. Small build, against ffmpeg
+     - full
+     - R1, R4
+   * - ``cavlc-qp1-noise``, ``cavlc-qp1-noise-8x8``
+     - CAVLC I and P at QP 1 on noise, 4x4 and 8x8 transforms, about 5,000
+       levels per stream with level_prefix 15 (none above 15), both builds
+     - full
+     - R1
    * - ``cabac-i``, ``cabac-p``, ``cabac-p-small``
      - CABAC I and P pictures
      - later
@@ -891,6 +1112,10 @@ the runner checks against is ``dv/tests/cover_points.txt``.
      - the register run passed
    * - ``axi_write_error_flagged``
      - a picture with a write error response reported it as specified
+   * - ``spill_write_error_flagged``, ``spill_read_error_flagged``,
+       ``writeback_error_flagged``, ``colocated_read_error_flagged``
+     - a picture that took an injected error on that traffic passed its
+       status checks
    * - ``damaged_picture_flagged``
      - a picture of a damaged stream completed with an error flag
    * - ``damaged_picture_concealed``
@@ -916,25 +1141,40 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - Spill order on damaged streams
-     - Found by reasoning, not by a test. In a picture wider than 16
-       columns on the small build, a slice that starts at or before a
-       decoded macroblock would move the entropy context store's write
-       position back, and the line store checker would stop the simulation.
-       Both entropy decoders now drop such a slice, but no damaged stream is
-       run wider than 16 columns to confirm it. The empty entries that ``ids_mbp`` writes for pairs no slice
-       covered are written only in spilling pictures. Enabled in narrow
-       pictures as well, on a revision whose motion store read its window
-       one cycle later, they made the small ``test-mbp`` run (seeds 3 and 7)
-       stop making progress in a damaged picture, with every macroblock out
-       and one partition marker missing. The cause was not found, so the
-       same can happen in a damaged spilling picture.
+   * - Gap entries in narrow pictures
+     - The empty entries that ``ids_mbp`` writes into the entropy context
+       store for pairs no slice covered, and for pairs concealed after the
+       last slice of a picture, are written only in spilling pictures.
+       Enabled in narrow pictures as well, on a revision whose motion store
+       read its window one cycle later, they made the small ``test-mbp`` run
+       (seeds 3 and 7) stop making progress in a damaged picture, with every
+       macroblock out and one partition marker missing. The cause was not
+       found.
+   * - Error responses in damaged pictures
+     - The injected spill errors of ``spill-err-*`` leave the frames from
+       the first damaged row open (section 3.1), and the rows draw their
+       points from one seed each, so a row whose lowest damaged row is 0
+       compares nothing of that picture. Status records, counters, write
+       coverage, the address checks and the pictures that follow are
+       checked in every case. Errors on the status record write and on
+       stream reads are not injected.
+   * - ``dmg-retry-cabac``
+     - Design review finding L4, a fault of the reference model. The model
+       keeps a CABAC macroblock whose decoding read past the end of the NAL
+       unit and flags the next one, so in pictures 1, 2, 3 and 5 it drops
+       the intact copy of the cut slice and conceals 39 or 19 macroblocks,
+       where the block, following the Interface Specification, section 10.2,
+       conceals nothing and decodes the intact copy. A copy of the model
+       that tests the read past the end before the macroblock counts as
+       decoded matches the block on this stream and on ``dmg-cabac-flip``.
    * - Spill error responses
      - An AXI error on a spill burst is flagged and counted like any other
-       and the burst counts as done, so the picture completes. No top-level
-       test injects one, because the stale neighbour data that follows makes
-       the frames differ from ffmpeg's and the harness has no mode that
-       checks such a picture without its frames.
+       and the burst counts as done, so the picture completes.
+       ``spill-error-first`` and ``spill-error-second`` inject SLVERR on one
+       burst of a deblocking record in every row of the last picture and
+       check completion, ERR_AXI and the error counter. The frame of that
+       picture is not compared, because the stale neighbour data changes
+       its pixels, and no error is injected on a spill read.
    * - Two-burst spill records
      - The deblocking record of 17 beats is the only record that travels
        as two bursts. Its path is tested at the top level only
@@ -946,9 +1186,13 @@ Each line gives the reason.
        trips per column each way. On ``perf-small-1920-qp26`` the I and P
        pictures took 437.5 and 437.7 cycles per macroblock at the harness's
        fixed 200-cycle latency, against 251.5 and 282.3 with the 9-beat
-       record, which fits that bound; the 600-cycle target is still met. No
-       top-level test holds the two bursts of one record apart with an AXI
-       error.
+       record, which fits that bound; the 600-cycle target is still met.
+       ``spill-err-rw-1920`` answers the second read burst of a deblocking
+       record with SLVERR and ``spill-err-rw-2048`` the second write burst of
+       one with DECERR, each with the first burst of the record answered
+       normally.
+       ``spill-split-*`` reset the block between the two bursts of a record
+       and ``spill-error-*`` give one of the two write bursts SLVERR.
    * - Small build reference bandwidth
      - The ``ids_ref`` unit test's bi-predicted 16x16 throughput case needs
        632 cycles and 1,490 bytes per macroblock in the small build, against
@@ -981,11 +1225,10 @@ Each line gives the reason.
        routing have been run for the CABAC arithmetic engine alone
        (``make synth-unit``).
    * - Review of later architecture changes
-     - The row spill engine with its two-burst records, MBAFF deblocking
-       and its write-back order, the CAVLC residual pipeline and the
-       co-located staging rule changed the architecture after the design
-       review. No review by reviewers outside that work has been held on
-       them yet, so the design review document has no rows for them.
+     - The review of the later changes (Design Review Findings, section 4)
+       worked cases through the architecture and interface documents only.
+       It did not read the RTL, so its failing cases name the symptom at
+       the ports and checkers, not the cause. L1, L2 and L4 are open.
    * - Mutants
      - ``make mutants`` runs in CI over every unit. The table holds 30
        rows: M02, M09, M14 and M21 left it because their lines are gone

@@ -33,6 +33,8 @@ static void usage() {
       "  --reset-picture N      picture in which a reset scenario fires\n"
       "  --reset-cycles N       cycles into that picture\n"
       "  --reset-beats N        or after N frame write beats of it\n"
+      "  --reset-split write|read  instead, after --reset-cycles, between the two bursts\n"
+      "                         of a deblocking spill record\n"
       "  --latency random|fixed random 20..300, or fixed 200 with no backpressure\n"
       "  --ready P              ready and valid percentage for random latency\n"
       "  --in-order             no reordering across IDs\n"
@@ -44,6 +46,16 @@ static void usage() {
       "  --allow-errors         damaged stream: error flags and concealment allowed\n"
       "  --model-status FILE    damaged stream: per-picture status expected from the model\n"
       "  --motion-write-error N SLVERR on the first co-located write of picture N\n"
+      "  --inject-error T       error responses on one picture's traffic T: spill-write,\n"
+      "                         spill-read, spill (both), writeback, colocated-read\n"
+      "  --inject-picture N     first picture that may take them (colocated-read: first B)\n"
+      "  --inject-count N       bursts answered with an error, at points drawn from the seed\n"
+      "  --inject-resp R        slverr or decerr\n"
+      "  --truncate-picture N   cut the last slice of picture N short, frame not compared\n"
+      "  --truncate-percent P   share of that slice's bytes kept\n"
+      "  --spill-write-error N  SLVERR on the deblocking spill writes of column 1 in\n"
+      "                         picture N, which must be the last, small build\n"
+      "  --spill-error-burst B  1 or 2: the record's first or second burst\n"
       "  --target-cycles N      fail above N cycles per macroblock\n"
       "  --target-ref-bytes N   fail above N reference bytes per inter macroblock\n"
       "  --seed N\n");
@@ -76,6 +88,7 @@ int main(int argc, char **argv) {
     else if (arg == "--reset-picture") options.reset_picture = std::atoi(next().c_str());
     else if (arg == "--reset-cycles") options.reset_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--reset-beats") options.reset_beats = std::strtoull(next().c_str(), nullptr, 0);
+    else if (arg == "--reset-split") options.reset_split = next();
     else if (arg == "--hang") options.hang_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--mb-limit") options.mb_cycle_limit = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--seed") options.seed = std::strtoull(next().c_str(), nullptr, 0);
@@ -86,6 +99,17 @@ int main(int argc, char **argv) {
     else if (arg == "--allow-errors") options.allow_errors = true;
     else if (arg == "--model-status") options.model_status_path = next();
     else if (arg == "--motion-write-error") options.motion_write_error = std::atoi(next().c_str());
+    else if (arg == "--inject-error") options.inject_traffic = next();
+    else if (arg == "--inject-picture") options.inject_picture = std::atoi(next().c_str());
+    else if (arg == "--truncate-picture") options.truncate_picture = std::atoi(next().c_str());
+    else if (arg == "--truncate-percent") options.truncate_percent = std::atoi(next().c_str());
+    else if (arg == "--inject-count") options.inject_count = std::atoi(next().c_str());
+    else if (arg == "--inject-resp") {
+      std::string resp    = next();
+      options.inject_resp = resp == "decerr" ? 3 : resp == "slverr" ? 2 : 0;
+    }
+    else if (arg == "--spill-write-error") options.spill_write_error = std::atoi(next().c_str());
+    else if (arg == "--spill-error-burst") options.spill_error_burst = std::atoi(next().c_str());
     else if (arg == "--target-cycles") options.target_cycles = std::atof(next().c_str());
     else if (arg == "--target-ref-bytes") options.target_ref_bytes = std::atof(next().c_str());
     else if (arg == "--ready") {
@@ -114,6 +138,29 @@ int main(int argc, char **argv) {
   if (!memory.stall.empty() && memory.stall != "w-spill" && memory.stall != "b" &&
       memory.stall != "r" && memory.stall != "ref-slots") {
     std::printf("FAIL %s: unknown stall mode %s\n", name.c_str(), memory.stall.c_str());
+    return 2;
+  }
+  const std::string &traffic = options.inject_traffic;
+  if (!traffic.empty() && traffic != "spill-write" && traffic != "spill-read" && traffic != "spill" &&
+      traffic != "writeback" && traffic != "colocated-read") {
+    std::printf("FAIL %s: unknown injection traffic %s\n", name.c_str(), traffic.c_str());
+    return 2;
+  }
+  if (!traffic.empty() && options.inject_resp == 0) {
+    std::printf("FAIL %s: injection response must be slverr or decerr\n", name.c_str());
+    return 2;
+  }
+  if (!traffic.empty() && (options.inject_count < 1 || options.inject_count > 8)) {
+    std::printf("FAIL %s: injection count must be 1 to 8\n", name.c_str());
+    return 2;
+  }
+  if (options.truncate_percent < 0 || options.truncate_percent > 99) {
+    std::printf("FAIL %s: the share of a cut slice must be 0 to 99 percent\n", name.c_str());
+    return 2;
+  }
+  if (!options.reset_split.empty() && options.reset_split != "write" &&
+      options.reset_split != "read") {
+    std::printf("FAIL %s: unknown reset split %s\n", name.c_str(), options.reset_split.c_str());
     return 2;
   }
   if (options.queue_depth < 1 || options.queue_depth > 4) {

@@ -37,7 +37,11 @@ static void put64(std::vector<uint8_t> &block, size_t offset, uint64_t value) {
 }
 
 Host::Host(Bench &bench, const HostOptions &options)
-    : bench_(bench), report_(bench.report), options_(options), random_(options.seed * 7919 + 17) {
+    : bench_(bench),
+      report_(bench.report),
+      options_(options),
+      random_(options.seed * 7919 + 17),
+      inject_random_(options.seed * 104729 + 3) {
   slot_owner_.fill(-1);
 }
 
@@ -70,6 +74,7 @@ bool Host::load_stream() {
           pictures_.push_back(picture);
         }
         CodedPicture &picture = pictures_.back();
+        picture.last_slice    = picture.bytes.size();
         picture.bytes.insert(picture.bytes.end(), stream_.begin() + nal.start,
                              stream_.begin() + nal.end);
         picture.slices.push_back(header);
@@ -88,6 +93,13 @@ bool Host::load_stream() {
   }
   if (options_.max_pictures > 0 && int(pictures_.size()) > options_.max_pictures)
     pictures_.resize(options_.max_pictures);
+  if (options_.truncate_picture >= 0 && options_.truncate_picture < int(pictures_.size())) {
+    CodedPicture &picture = pictures_[size_t(options_.truncate_picture)];
+    size_t        length  = picture.bytes.size() - picture.last_slice;
+    picture.bytes.resize(picture.last_slice + length * size_t(options_.truncate_percent) / 100);
+    report_.info(format("picture %d: last slice cut from %zu to %zu bytes", options_.truncate_picture,
+                        length, picture.bytes.size() - picture.last_slice));
+  }
 
   const Sps &sps = pictures_[0].sps;
   if (sps.chroma_format_idc != 1 || sps.bit_depth_luma != 8 || sps.bit_depth_chroma != 8) {
@@ -270,6 +282,10 @@ int Host::run() {
   bench_.memory.check = [this](const Access &access) { return check_access(access); };
   bench_.memory.on_write_address = [this](uint32_t id, uint64_t addr) { on_write_address(id, addr); };
   bench_.memory.on_write_response = [this](uint32_t id, uint64_t addr) { on_write_response(id, addr); };
+  if (!options_.inject_traffic.empty())
+    bench_.memory.respond = [this](bool write, uint32_t id, uint64_t addr, uint32_t beats) {
+      return inject_response(write, id, addr, beats);
+    };
 
   bool ok = true;
   run_expects_errors_ = options_.allow_errors;
@@ -411,6 +427,8 @@ bool Host::try_submit(int index) {
     entry.motion_base = owner.motion;
     job.listed_buffers.push_back(jobs_[picture.index].buffer);
   }
+  for (const DpbPicture &picture : dpb_.pictures())
+    if (picture.reference() && buffers_[jobs_[picture.index].buffer].tainted) job.tainted = true;
   SlotEntry &own  = job.table[slot];
   own.flags       = (random_() & 1) ? IDS_SLOT_VALID : 0;
   own.luma_base   = buffers_[buffer].luma;
@@ -422,11 +440,36 @@ bool Host::try_submit(int index) {
   // Marking and output, as if the picture were decoded now
   std::string error = dpb_.finish_picture(header, current);
   if (!error.empty()) report_.fail(format("host DPB, picture %d: %s", index, error.c_str()));
-  slot_owner_[slot]       = job_index;
-  buffers_[buffer].in_dpb = true;
+  slot_owner_[slot]        = job_index;
+  buffers_[buffer].in_dpb  = true;
+  buffers_[buffer].tainted = job.tainted;
+  if (takes_injection(index)) {
+    plan_injection(job, job_index);
+    buffers_[buffer].tainted = true;
+  }
+  if (index == options_.truncate_picture) {
+    job.tainted               = true;
+    job.stream_errors_allowed = true;
+    job.expect_stream_error   = true;
+    run_expects_errors_       = true;
+    buffers_[buffer].tainted  = true;
+  }
   job.dpb_entry           = current;
   jobs_.push_back(job);
   release();
+
+  // SLVERR on the deblocking spill record of column 1 in every row, so the
+  // picture's own pixels are lost and the run must end with it
+  if (index == options_.spill_write_error) {
+    uint64_t stride = kSpillPerMbCol / 4;
+    uint64_t half   = stride / 2;
+    uint64_t slot   = spill_base_ + 3 * stride * uint64_t(width_mbs_) + stride;  // store 3, column 1
+    uint64_t burst  = slot + (options_.spill_error_burst == 2 ? half : 0);
+    jobs_.back().expect_axi_err  = true;
+    jobs_.back().frame_unchecked = true;
+    run_expects_errors_          = true;
+    bench_.memory.error_ranges.push_back({burst, half, false, true, 2});
+  }
 
   // SLVERR on one co-located write, which no later P picture reads
   if (index == options_.motion_write_error) {
@@ -598,12 +641,16 @@ bool Host::wait_irq(bool allow_reset) {
       std::string where = job ? format("picture %d (decode order, type %c)", job->picture,
                                        job->picture >= 0 ? pictures_[job->picture].type : '-')
                               : std::string("no picture");
-      uint32_t status = bench_.apb_read(IDS_STATUS);
+      uint32_t status        = bench_.apb_read(IDS_STATUS);
+      size_t   motion_beats  = 0;
+      size_t   motion_total  = job ? job->motion_writes.size() : 0;
+      if (job)
+        for (uint8_t count : job->motion_writes) motion_beats += count ? 1 : 0;
       report_.fail(format("hang: no AXI transfer and no interrupt for %llu cycles, waiting for %s, "
-                          "%llu write-back beats landed in it, STATUS 0x%x, %d reads and %d writes "
-                          "outstanding",
+                          "%llu write-back beats and %zu of %zu co-located beats landed in it, "
+                          "STATUS 0x%x, %d reads and %d writes outstanding",
                           (unsigned long long)options_.hang_cycles, where.c_str(),
-                          (unsigned long long)writeback_beats_, status,
+                          (unsigned long long)writeback_beats_, motion_beats, motion_total, status,
                           bench_.memory.outstanding_reads(), bench_.memory.outstanding_writes()));
       return false;
     }
@@ -615,11 +662,18 @@ bool Host::wait_irq(bool allow_reset) {
                             (unsigned long long)budget));
         return false;
       }
-      if (allow_reset && !reset_fired_ && job->picture == options_.reset_picture &&
-          (bench_.cycle - job->start_cycle >= options_.reset_cycles ||
-           writeback_beats_ >= options_.reset_beats)) {
-        reset_fired_ = true;
-        return true;
+      if (allow_reset && !reset_fired_ && job->picture == options_.reset_picture) {
+        bool     late  = bench_.cycle - job->start_cycle >= options_.reset_cycles;
+        uint64_t split =
+            options_.reset_split == "read" ? bench_.memory.split_reads : bench_.memory.split_writes;
+        bool     fire  = late || writeback_beats_ >= options_.reset_beats;
+        // A split reset waits for the first burst of a long record to finish
+        if (!options_.reset_split.empty()) fire = late && split != split_seen_;
+        split_seen_ = split;
+        if (fire) {
+          reset_fired_ = true;
+          return true;
+        }
       }
     }
   }
@@ -645,6 +699,14 @@ void Host::service_irq() {
     report_.fail(format("QUEUE_HEAD %u passed QUEUE_TAIL %d", head, tail_ & 7));
     advanced = tail_ - head_;
   }
+  bool error_expected = false;
+  for (int i = 0; i < advanced; ++i) {
+    const Job &job = jobs_[head_ - queue_base_ + i];
+    error_expected |= job.expect_axi_err || job.expect_reject || job.expect_stream_error;
+  }
+  if (injects_errors() && advanced && error_expected != bool(status & IDS_IRQ_PIC_ERROR))
+    report_.fail(format("IRQ_STATUS 0x%x as QUEUE_HEAD passed %d pictures, PIC_ERROR expected %s",
+                        status, advanced, error_expected ? "set" : "clear"));
   for (int i = 0; i < advanced; ++i) complete_job(jobs_[head_ - queue_base_]);
   if ((status & IDS_IRQ_PIC_ERROR) && !run_expects_errors_)
     report_.fail("PIC_ERROR raised for pictures whose records should be clean");
@@ -656,8 +718,12 @@ void Host::complete_job(Job &job) {
     report_.fail(format("QUEUE_HEAD passed picture %d before its status record had a B response",
                         job.picture));
   check_status_record(job);
+  if (job.frame_unchecked && bench_.memory.error_responses == 0)
+    report_.fail(format("picture %d: no spill write met the error range", job.picture));
   bool clean = report_.failures().size() == failures;
   if (clean && !job.cover_name.empty()) cover(job.cover_name);
+  if (clean)
+    for (const std::string &point : job.error_covers) cover(point);
   if (clean && job.picture >= 0 && !job.expect_reject) {
     const CodedPicture &coded = pictures_[job.picture];
     cover(std::string("picture_") + coded.type);

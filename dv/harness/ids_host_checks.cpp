@@ -17,6 +17,10 @@ constexpr uint64_t kPocTableOffset  = IDS_PARAM_POC_TABLE;
 constexpr uint64_t kPocTableBytes   = 0x400;
 constexpr uint64_t kDpbTableBytes   = IDS_NUM_SLOTS * IDS_DPB_SLOT_BYTES;
 constexpr uint64_t kSpillPerMbCol   = 2048;
+constexpr uint32_t kLineStoreMbs    = 16;  // small build window, wider pictures spill
+constexpr int      kSpillStores     = 4;
+constexpr uint64_t kLongSecondBurst = 256;      // second burst of a deblocking record
+constexpr uint64_t kLongRecordBytes = 17 * 16;  // deblocking record, 17 beats
 constexpr uint32_t kFullStrobe      = 0xFFFF;
 constexpr int      kShownMismatches = 4;
 
@@ -43,6 +47,28 @@ static bool is_reference(const SlotEntry &entry) {
 // ----------------------------------------------------------------------------
 // Address checks
 // ----------------------------------------------------------------------------
+// Spill region layout of the Interface Specification, section 6.7: four
+// stores of 512 bytes per column, records at STRIDE x c, the deblocking
+// record (17 beats) as two bursts at its slot and slot + 256
+std::string Host::spill_layout(const Access &access, const Job &job) const {
+  static const uint64_t kStride[kSpillStores] = {128, 64, 64, 512};
+  uint64_t store_bytes = kSpillPerMbCol / kSpillStores * job.width_mbs;
+  uint64_t begin       = access.addr;
+  uint64_t end         = access.addr + uint64_t(kBeatBytes) * access.beats;
+  if (begin < spill_base_ || end > spill_base_ + kSpillStores * store_bytes)
+    return "spill access outside the spill region";
+  uint64_t store  = (begin - spill_base_) / store_bytes;
+  uint64_t offset = begin - spill_base_ - store * store_bytes;
+  if (offset + (end - begin) > store_bytes)
+    return format("spill burst crosses the end of store %d", int(store));
+  uint64_t slot = offset % kStride[store];
+  if (store == kSpillStores - 1 && slot + (end - begin) > kLongRecordBytes)
+    return "spill access past the 17 beats of a deblocking record";
+  if (!access.write && slot != 0 && !(store == kSpillStores - 1 && slot == kLongSecondBurst))
+    return format("spill read of store %d not at the start of a record", int(store));
+  return "";
+}
+
 std::string Host::check_access(const Access &access) {
   Job     *job   = active_job();
   uint64_t begin = access.addr;
@@ -82,8 +108,8 @@ std::string Host::check_access(const Access &access) {
     }
     if (id < 0x20) {
       if (!bench_.small) return "spill read in the large build";
-      if (inside(spill_base_, kSpillPerMbCol * job->width_mbs)) return "";
-      return "spill read outside the spill region";
+      if (job->width_mbs <= kLineStoreMbs) return "spill read in a picture of at most 16 columns";
+      return spill_layout(access, *job);
     }
     if (access.beats != 4 && access.beats != 8) return "reference fill of neither 4 nor 8 beats";
     if (access.beats == 8) cover("reference_fill_8_beats");
@@ -133,8 +159,8 @@ std::string Host::check_access(const Access &access) {
   }
   if (id < 0x20) {
     if (!bench_.small) return "spill write in the large build";
-    if (inside(spill_base_, kSpillPerMbCol * job->width_mbs)) return "";
-    return "spill write outside the spill region";
+    if (job->width_mbs <= kLineStoreMbs) return "spill write in a picture of at most 16 columns";
+    return spill_layout(access, *job);
   }
   return "write on a reference fill ID";
 }
@@ -151,6 +177,7 @@ void Host::on_write_address(uint32_t id, uint64_t addr) {
 void Host::on_write_response(uint32_t id, uint64_t addr) {
   Job *job = active_job();
   if (id >= 0x04 || !job || addr != job->status_addr) return;
+  if (first_open_ == inject_target_) check_injection_reached(*job);
   job->status_written = true;
   job->end_cycle      = bench_.cycle;
   job->ref_beats      = bench_.memory.read_beats[3] - ref_mark_;
@@ -255,6 +282,9 @@ void Host::check_status_record(const Job &job) {
       if (get32(record, 0x04)) cover("damaged_picture_flagged");
       check_model_status(job, record);
       ignore[0x00 / 4] = ignore[0x04 / 4] = ignore[0x20 / 4] = ignore[0x24 / 4] = true;
+    } else if (job.stream_errors_allowed) {
+      check_injected_status(job, record);
+      ignore[0x00 / 4] = ignore[0x04 / 4] = ignore[0x24 / 4] = true;
     }
     for (uint32_t k = 0; k < stored; ++k) {
       const Mmco &mmco = header.mmco[k];
@@ -343,12 +373,29 @@ void Host::compare_frame(const DpbPicture &picture, const Job &job) {
                         job.picture));
     return;
   }
+  if (job.frame_unchecked) {
+    report_.info(format("output %d (picture %d): not compared, its spill writes had SLVERR", output,
+                        job.picture));
+    return;
+  }
 
-  // Mismatches by macroblock
+  // Mismatches by macroblock, outside the samples that injected errors left open
   std::vector<int> bad_mbs;
   std::string      detail;
-  int              shown = 0;
+  int              shown     = 0;
+  uint64_t         unchecked = 0, unchecked_differ = 0;
+  bool             injected  = job.tainted || job.damaged_row >= 0 || !job.lost_writes.empty();
   auto             check = [&](size_t index, int x, int y, const char *plane, int mb_size) {
+    if (injected) {
+      bool     chroma = mb_size == 8;
+      uint64_t column = chroma ? uint64_t(2 * (x + left / 2) + (plane[1] == 'r')) : uint64_t(x + left);
+      uint64_t line   = uint64_t(y + (chroma ? top / 2 : top));
+      if (sample_unchecked(job, chroma, column, line)) {
+        unchecked++;
+        if (actual[index] != golden[index]) unchecked_differ++;
+        return;
+      }
+    }
     if (actual[index] == golden[index]) return;
     int mb_x = (x + (mb_size == 16 ? left : left / 2)) / mb_size;
     int mb_y = (y + (mb_size == 16 ? top : top / 2)) / mb_size;
@@ -367,6 +414,11 @@ void Host::compare_frame(const DpbPicture &picture, const Job &job) {
       check(luma_size + size_t(y) * (width / 2) + x, x, y, "Cb", 8);
       check(luma_size + luma_size / 4 + size_t(y) * (width / 2) + x, x, y, "Cr", 8);
     }
+  if (injected)
+    report_.info(format("output frame %d (picture %d): %llu of %zu samples not compared, left open "
+                        "by the injected errors, %llu of them differ from the golden decode",
+                        output, job.picture, (unsigned long long)unchecked, frame,
+                        (unsigned long long)unchecked_differ));
   if (!bad_mbs.empty())
     report_.fail(format("output frame %d (picture %d, type %c, POC %d): %zu of %u MBs differ from "
                         "the golden decode%s",
@@ -418,11 +470,13 @@ bool Host::final_checks() {
     uint64_t expected = c == IDS_ERR_AXI ? bench_.memory.error_responses - error_mark_ : 0;
     bool     stream_error = c != IDS_ERR_AXI && c != IDS_ERR_REJECT;
     if (options_.allow_errors && stream_error) continue;
+    if (injects_errors() && c <= IDS_ERR_RANGE) continue;
     if (value != expected)
       report_.fail(format("ERR_COUNT%u reads %u, expected %llu", c, value,
                           (unsigned long long)expected));
   }
   check_model_counters();
+  check_injected_counters();
   if (status != IDS_STATUS_QUEUE_EMPTY)
     report_.fail(format("STATUS 0x%08x at the end, expected idle and empty (0x8)", status));
   if (head != (uint32_t(tail_) & IDS_QUEUE_COUNT_MASK))

@@ -73,6 +73,10 @@ constexpr uint32_t kSpillIdFirst = 0x18;
 constexpr uint32_t kSpillIdLast  = 0x1F;
 constexpr uint32_t kRefIdFirst   = 0x20;
 
+// Deblocking store: its 17-beat records take a 512-byte slot as two bursts
+constexpr uint32_t kSpillLongId   = kSpillIdFirst + 3;
+constexpr uint64_t kSpillLongSlot = 512;
+
 // One access as the address checker sees it: a whole read burst, or one
 // write beat with its strobes
 struct Access {
@@ -120,6 +124,9 @@ class AxiMemory {
 
   AccessCheck             check;
   std::vector<ErrorRange> error_ranges;
+  // Response of a burst outside every error range, asked when AR or AW is
+  // accepted: 0 for OKAY, 2 for SLVERR, 3 for DECERR
+  std::function<uint32_t(bool write, uint32_t id, uint64_t addr, uint32_t beats)> respond;
   std::function<void(uint32_t id, uint64_t addr)> on_write_address;
   std::function<void(uint32_t id, uint64_t addr)> on_write_response;
 
@@ -142,6 +149,9 @@ class AxiMemory {
   uint64_t                 col_read_beats    = 0;
   uint64_t                 col_write_beats   = 0;
   uint64_t                 stall_hits        = 0;  // cycles a stall held spill traffic back
+  // First bursts of two-burst spill records: B response taken, last R beat taken
+  uint64_t                 split_writes      = 0;
+  uint64_t                 split_reads       = 0;
 
   void violation(const std::string &text);
 
@@ -176,6 +186,7 @@ class AxiMemory {
   struct WriteResponse {
     uint32_t id;
     uint64_t addr;
+    uint32_t beats;
     uint64_t ready;
     uint32_t resp;
   };
@@ -186,6 +197,7 @@ class AxiMemory {
   };
 
   uint32_t    error_resp(uint64_t addr, uint32_t beats, bool write) const;
+  void        check_spill_read(uint32_t id, uint64_t addr, uint32_t beats);
   void        check_burst(bool write, uint32_t id, uint64_t addr, uint32_t len, uint32_t size,
                           uint32_t burst);
   int         latency();

@@ -33,9 +33,10 @@ module ids_cavlc_mb
     input  logic [ 6:0] avail,
     input  logic [ 2:0] byte_phase,
     input  ue_t         ue,
+    input  logic [ 5:0] ue_len,      // of legal codes only
     input  logic        win_ok,
-    output logic        take,
-    output logic [ 6:0] take_len,
+    output logic        want,
+    output logic [ 5:0] len,
 
     // Neighbour context
     input logic       nb_ok,
@@ -162,6 +163,37 @@ module ids_cavlc_mb
   end
 
   // ==========================================================================
+  // mvd pairs: the vertical component is read behind a horizontal one of at
+  // most seven bits. ue(v) codes have odd lengths, so it starts at one of four
+  // offsets. The pair is taken only when the second code is legal and ahead
+  // of the stop bit, so a failure stays with the element that causes it.
+  // ==========================================================================
+  localparam int unsigned PAIR_OFFSETS = 4;
+
+  logic        [PAIR_OFFSETS-1:0][ 4:0] pair_lz;
+  logic        [PAIR_OFFSETS-1:0][ 5:0] pair_len;
+  logic        [PAIR_OFFSETS-1:0]       pair_fits;
+  logic        [PAIR_OFFSETS-1:0][16:0] pair_value;
+  logic        [             4:0]       head_lz;
+  logic        [             1:0]       pair_at;
+  logic                                 mvd_pair;
+  logic signed [        MV_W-1:0]       se_pair;
+
+  always_comb begin
+    for (int o = 0; o < int'(PAIR_OFFSETS); o++) begin
+      pair_lz[o] = lzc16(win[62-2*o-:16]);
+      pair_len[o] = 6'(2 * o + 1) + {pair_lz[o], 1'b1};
+      pair_fits[o] = (pair_lz[o] <= 5'd15) && (7'(pair_len[o]) <= avail);
+      pair_value[o] = 17'(((win << (2 * o + 1)) >> (7'd63 - {1'b0, pair_lz[o], 1'b0}))) - 17'd1;
+    end
+  end
+
+  assign head_lz  = lzc16(win[63:48]);
+  assign pair_at  = head_lz[1:0];
+  assign mvd_pair = (state_q == M_MVD) && !mvd_y_q && (head_lz < 5'd4) && pair_fits[pair_at];
+  assign se_pair  = MV_W'(se_map(pair_value[pair_at]));
+
+  // ==========================================================================
   // Reference indices and motion vector differences
   // ==========================================================================
   logic [ 2:0] ref_pick;  // {list, partition}
@@ -201,6 +233,7 @@ module ids_cavlc_mb
   // ==========================================================================
   // State machine
   // ==========================================================================
+  logic       take;
   logic       bad_value;
   logic [2:0] pad;
 
@@ -216,9 +249,44 @@ module ids_cavlc_mb
 
   assign pad = 3'd0 - byte_phase;
 
+  // ==========================================================================
+  // Window claim and element length, from the state alone
+  // ==========================================================================
+  always_comb begin
+    want = 1'b0;
+    len  = ue_len;
+    case (state_q)
+      M_TYPE, M_CHROMA_PRED, M_SUB_TYPE, M_CBP, M_QP: want = 1'b1;
+      M_T8_INTRA, M_T8_INTER: begin
+        want = 1'b1;
+        len  = 6'd1;
+      end
+      M_INTRA_MODES: begin
+        want = 1'b1;
+        len  = 6'(mode_len);
+      end
+      M_MVD: begin
+        want = 1'b1;
+        if (mvd_pair) len = pair_len[pair_at];
+      end
+      M_REF: begin
+        want = 1'b1;
+        if (ref_one_bit) len = 6'd1;
+      end
+      M_PCM_ALIGN: begin
+        want = 1'b1;
+        len  = 6'(pad);
+      end
+      M_PCM: begin
+        want = pcm_step_ok && !commit_pend_q;
+        len  = 6'd32;
+      end
+      default: ;
+    endcase
+  end
+
   always_comb begin
     take        = 1'b0;
-    take_len    = '0;
     fail        = 1'b0;
     fail_err    = '0;
     rs_start    = 1'b0;
@@ -234,8 +302,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
           end
         end
       end
@@ -246,8 +313,7 @@ module ids_cavlc_mb
             fail                = 1'b1;
             fail_err[ERR_TRUNC] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = 7'd1;
+            take = 1'b1;
           end
         end
       end
@@ -258,8 +324,7 @@ module ids_cavlc_mb
             fail                = 1'b1;
             fail_err[ERR_TRUNC] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = mode_len;
+            take = 1'b1;
           end
         end
       end
@@ -271,8 +336,7 @@ module ids_cavlc_mb
               fail                = 1'b1;
               fail_err[ERR_TRUNC] = 1'b1;
             end else begin
-              take     = 1'b1;
-              take_len = 7'd1;
+              take = 1'b1;
             end
           end else if (!ue.valid || ue_trunc) begin
             fail                                      = 1'b1;
@@ -281,8 +345,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
           end
         end
       end
@@ -296,8 +359,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = ue.len;
+            take = 1'b1;
           end
         end
       end
@@ -311,8 +373,7 @@ module ids_cavlc_mb
             fail                 = 1'b1;
             fail_err[ERR_SYNTAX] = 1'b1;
           end else begin
-            take     = (pad != '0);
-            take_len = 7'(pad);
+            take = (pad != '0);
           end
         end
       end
@@ -323,8 +384,7 @@ module ids_cavlc_mb
             fail                = 1'b1;
             fail_err[ERR_TRUNC] = 1'b1;
           end else begin
-            take     = 1'b1;
-            take_len = 7'd32;
+            take = 1'b1;
           end
         end
       end
@@ -403,7 +463,8 @@ module ids_cavlc_mb
         end
 
         M_MVD: begin
-          if ((mvd_mask_q == '0) || (take && mvd_y_q && (mvd_mask_q & (mvd_mask_q - 32'd1)) == '0)) begin
+          if ((mvd_mask_q == '0) ||
+              (take && (mvd_y_q || mvd_pair) && (mvd_mask_q & (mvd_mask_q - 32'd1)) == '0)) begin
             state_q <= M_CBP;
           end
         end
@@ -508,9 +569,10 @@ module ids_cavlc_mb
     if (state_q == M_MVD && take) begin
       for (int b = 0; b < 16; b++) begin
         if (mvd_blocks[b]) rec_q.mvd[mvd_pick[4]][b][mvd_y_q] <= MV_W'(se);
+        if (mvd_blocks[b] && mvd_pair) rec_q.mvd[mvd_pick[4]][b][1] <= se_pair;
       end
-      mvd_y_q <= !mvd_y_q;
-      if (mvd_y_q) mvd_mask_q[mvd_pick] <= 1'b0;
+      mvd_y_q <= !mvd_y_q && !mvd_pair;
+      if (mvd_y_q || mvd_pair) mvd_mask_q[mvd_pick] <= 1'b0;
     end
 
     if (state_q == M_CBP && take) begin

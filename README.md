@@ -71,9 +71,10 @@ says otherwise.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not done yet: timing closure (the CAVLC decoder's loop to the bit window
-misses 3.0 ns, and the whole design has not been timed on this revision) and
-CAVLC at about one coefficient per cycle. The full list is in
+Not done yet: the whole design has not been timed on this revision with every
+unit, CAVLC does not reach about one coefficient per cycle, and one
+damaged-stream case (`dmg-retry-cabac`) is still listed as a known issue. The
+full list is in
 `doc/verification.rst`, section 8.
 
 ## Measured results
@@ -98,12 +99,15 @@ measured alone.
 | Spill bytes per macroblock, small build, 640x368 / 1920x128 | none set | 1,010.1 / 924.0 | `make test-top-later` (`perf-small-*`) |
 | Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.60 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
-| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.19 / 1.31 / 1.62 / 1.91 | `make test-cavlc` |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | -192.3 ps on the CAVLC to bit window loop (148 endpoints), `ids_axi` not synthesized; every other path met (earlier revision, before the CAVLC residual pipeline and the restructured `ids_dbf`) | `make synth` |
+| CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
+| Entropy loops to the bit window at 3.0 ns, ASAP7 slow corner, large build, `ids_bsr`, `ids_ent_mux`, `ids_cavlc` and `ids_cabac` netlists timed together before placement | no negative slack | CAVLC loop +754.5 ps, CABAC loop +165.4 ps | `make build/syn/large/<unit>/status`, then `syn/sta.tcl` over `ids_top` from `syn/stitch.tcl` |
+| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +342.1 ps, worst path the CAVLC to bit window loop (before the latest CAVLC changes); 1,680,874 cells, 216,498 um2 of cells and 95 macros (10,051 um2) | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +91.1 ps, worst path the CABAC engine to bit window loop (before the latest CAVLC changes); 1,527,804 cells, 188,821 um2 of cells and 165 macros (45,223 um2) | `make synth` |
+| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit run meets except `ids_cavlc` before the latest CAVLC changes (-73.3 ps, 7 endpoints, `bits.window` to `bits.advance_len`); `ids_cavlc` of this revision meets with +293.9 ps | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 
-The top-level row below was run on this revision by `make test-top-all`. The
-other rows were run by `make test` on an earlier revision.
+The sets below were run by `make test` and `make test-top-all` on earlier
+revisions.
 
 | Set | Result | Make target |
 |---|---|---|
@@ -111,6 +115,11 @@ other rows were run by `make test` on an earlier revision.
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 157 passed, 0 failed, no expected failures, 47 of 47 cover points | `make test-top-all` |
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 28 killed, 2 waived as equivalent (M13, M15), 0 failed; M35 and M36 of a later draw killed when run alone (`dv/mutants/run.sh M35 M36`) | `make mutants` |
+
+The 32 top-level rows added by the review of the later architecture changes
+(`doc/verification.rst`, section 6.3) were run one at a time after that run,
+with `dv/tests/run_top.sh --only NAME`: 26 pass and 6 fail, each listed as a
+known issue, and `make streams-check` passed all of its cases.
 
 ## Repository
 

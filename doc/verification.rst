@@ -1175,15 +1175,6 @@ Each line gives the reason.
        coverage, the address checks and the pictures that follow are
        checked in every case. Errors on the status record write and on
        stream reads are not injected.
-   * - ``dmg-retry-cabac``
-     - Design review finding L4, a fault of the reference model. The model
-       keeps a CABAC macroblock whose decoding read past the end of the NAL
-       unit and flags the next one, so in pictures 1, 2, 3 and 5 it drops
-       the intact copy of the cut slice and conceals 39 or 19 macroblocks,
-       where the block, following the Interface Specification, section 10.2,
-       conceals nothing and decodes the intact copy. A copy of the model
-       that tests the read past the end before the macroblock counts as
-       decoded matches the block on this stream and on ``dmg-cabac-flip``.
    * - Spill error responses
      - An AXI error on a spill burst is flagged and counted like any other
        and the burst counts as done, so the picture completes.

@@ -72,9 +72,8 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: the whole design has not been timed on this revision with every
-unit, CAVLC does not reach about one coefficient per cycle, and one
-damaged-stream case (`dmg-retry-cabac`) is still listed as a known issue. The
-full list is in
+unit and CAVLC does not reach about one coefficient per cycle. The full list is
+in
 `doc/verification.rst`, section 8.
 
 ## Measured results

@@ -317,56 +317,9 @@ what was expected against what was seen.
        model keeps macroblock 20, drops the intact slice as not beyond it
        and conceals 39 macroblocks (0x101, 39, 3).
      - medium
-     - Open, in the model: test the read past the end before the
-       macroblock counts as decoded. A copy of the model changed that way
-       agrees with the block on ``dmg-retry-cabac`` and on the listed
-       ``dmg-cabac-flip`` (CONCEALED 4 in picture 2, as the block reports).
+     - Fixed in the model: the read past the stop bit is tested after the
+       mb_skip_flag, the macroblock layer and the end_of_slice_flag, before
+       the macroblock counts as decoded.
      - ``dmg-retry-cabac``, with ``dmg-retry-cavlc`` and ``dmg-retry-mbaff``
        running the same damage under CAVLC
-     - run, ``dmg-retry-cabac`` fails and is listed as a known issue, the
-       CAVLC runs pass
-
-The cases below were worked through the same way and held, so they are not
-findings. Their tests stay in the suite and are listed in the Verification
-document, section 6.3.
-
-* A hardware or soft reset between the two bursts of a deblocking record,
-  after the first write's B response or the first read's last beat, in
-  progressive and MBAFF pictures.
-* SLVERR on the first or the second write burst of a deblocking record. The
-  picture completes with ERR_AXI, and the counters agree with the responses
-  given.
-* A slice that fails in its first macroblock followed by its intact copy,
-  under CAVLC, progressive and MBAFF, in spilling pictures.
-* Damage in pictures whose line stores spill and no slice is dropped (lost
-  slices, slices moved forward, bit flips and truncation inside MBAFF pairs,
-  concealed gaps), in both entropy modes.
-* The smallest spilling width (17 columns), progressive and MBAFF, with B
-  pictures and temporal direct, and four descriptors queued on a spilling
-  stream.
-* disable_deblocking_filter_idc 2 on the top edges of slice boundaries in
-  spilling pictures, progressive and MBAFF.
-* The longest CAVLC level codes (level_prefix 15) through the residual
-  pipeline.
-* RefPicList1[0] changed at every other slice of an MBAFF B picture under
-  temporal direct, so the co-located records are refetched at each slice
-  boundary, in both builds.
-* The MBAFF slice-drop rule on the large build, with temporal direct, where
-  first_mb_in_slice counts pairs.
-
-The budgets below were recomputed and agree with the architecture.
-
-* 8 read slots held about 204 cycles each carry 23.5 bursts per 600 cycles,
-  and 32 slots the same per 150 cycles.
-* At most 38 luma and 18 chroma picture rows of an MBAFF pair row are in
-  flight, against 64 and 32 write-back slots.
-* The spill window of 16 slots covers the largest group of 4 columns and a
-  look-ahead of 2.
-* Every spill burst of the Interface Specification, section 6.7, is aligned
-  to its size inside a 4 KB aligned region of 2,048 bytes per column.
-
-With one ID per store each way, the deblocking store spends two round trips
-per column on its reads and two on its writes. At 200 cycles this puts a
-floor of about 410 cycles on each macroblock column of a spilling picture,
-which is within the 600-cycle target and is already listed in the
-Verification document, section 8.
+     - run, ``dmg-retry-cabac`` and ``dmg-cabac-flip`` pass

@@ -1251,10 +1251,13 @@ Each line gives the reason.
        before the third draw took 11 minutes on eight cores: every unit's
        unmutated test passed, 28 rows were killed, and M13 and M15 survived
        and are the two waivers, each equivalent for the reason in its row.
-       The eqy proof of M15 (``make mutant-proofs``) was started on this
-       machine and proved about 600 of its 3,544 partitions before it was
-       stopped, so the equivalence rests on the reasoning in the table, not
-       on a finished proof. M13 has no proof.
+       ``make mutant-proofs`` proves M15 equivalent with eqy: the variables
+       of the ``always_comb`` block around the mutated line are left
+       unmatched, so the proof holds at every register and output of
+       ``ids_cmd_fetch``. Its one run on this machine passed all 3,544
+       partitions in 34 minutes of process time. An earlier form of the
+       proof that matched ``cur_valid`` and ``cur_ref`` by name failed on
+       those two nets, as a mutated net must. M13 has no proof.
    * - Harness seed sweep
      - The B, direct, weighting and MBAFF rows of the full and later sets ran
        at harness seeds 2 to 6 on their own build, except ``mbaff``,

@@ -33,7 +33,26 @@ prove_one() {
     print @lines;
   ' "$file" "$line" "$old" "$new" > "$dir/gate.sv" || { echo "$id: line gone"; return 1; }
 
-  local top common gold gate
+  # The variables of the always_comb block around the mutated line may
+  # differ, as they are cut points only; equivalence is checked at every
+  # other matched net, outputs and registers included.
+  local top common gold gate free
+  free=$(perl -e '
+    my ($file, $at) = @ARGV;
+    open my $in, "<", $file or exit 3;
+    my @lines = <$in>;
+    my $start = $at - 1;
+    $start-- while $start > 0 && $lines[$start] !~ /^\s*(always_comb|always_ff|assign)\b/;
+    exit 0 unless $lines[$start] =~ /^(\s*)always_comb\b/;
+    my $indent = $1;
+    my %seen;
+    for my $i ($start + 1 .. $#lines) {
+      last if $lines[$i] =~ /^${indent}end\b/;
+      $seen{$1} = 1 if $lines[$i] =~ /^\s*([A-Za-z_]\w*)\s*(\[[^=]*\])?\s*=[^=]/;
+    }
+    print join(" ", sort keys %seen);
+  ' "$file" "$line")
+  [[ -n $free ]] || free=$(sed -n 's/^[[:space:]]*\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' <<< "$old")
   top=$(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' "$file" | head -n 1)
   common="$PWD/rtl/ids_pkg.sv $(ls "$PWD"/rtl/if/*.sv | tr '\n' ' ')"
   gold=$(sed "s#^#$PWD/#" "rtl/$unit/$unit.f" | tr '\n' ' ')
@@ -46,6 +65,9 @@ prep -top $top
 [gate]
 read_slang --allow-toplevel-iface-ports --top $top $common $gate
 prep -top $top
+
+[match *]
+$(for net in $free; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$net" "$net"; done)
 
 [strategy sat]
 use sat

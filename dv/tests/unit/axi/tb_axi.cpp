@@ -377,7 +377,9 @@ struct ReadClient {
     }
     top->rd_req_valid = (top->rd_req_valid & ~(1u << index)) | (presenting << index);
     top->rd_req_addr[index] = req_addr;
-    top->rd_req_len[index] = req_beats - 1;
+    // Verilator leaves bits above a port's width unmasked, and a client
+    // that has not presented yet holds req_beats 0.
+    top->rd_req_len[index] = (req_beats - 1) & 0xf;
     top->rd_req_tag[index] = req_tag;
   }
 
@@ -471,7 +473,7 @@ struct WriteClient {
     }
     top->wr_req_valid = (top->wr_req_valid & ~(1u << index)) | (presenting << index);
     top->wr_req_addr[index] = req_addr;
-    top->wr_req_len[index] = req_beats - 1;
+    top->wr_req_len[index] = (req_beats - 1) & 0xf;
     top->wr_req_tag[index] = req_tag;
 
     // The final beat of a burst is sometimes held back for a while, so an AW

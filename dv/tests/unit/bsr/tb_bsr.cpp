@@ -280,6 +280,7 @@ struct Sim {
         top->rst_n = 1;
         step();
     }
+    ~Sim() { top->final(); }
     void step() {
         top->clk = 0;
         top->eval();

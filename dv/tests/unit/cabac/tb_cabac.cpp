@@ -942,6 +942,7 @@ public:
         dut_->clk   = 0;
         dut_->rst_n = 0;
     }
+    ~Bench() { dut_->final(); }
 
     int run();
 

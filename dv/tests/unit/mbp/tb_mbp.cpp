@@ -640,6 +640,7 @@ class Bench {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vids_mbp_tb>(ctx_.get());
   }
+  ~Bench() { top_->final(); }
 
   int errors = 0;
   int checks = 0;

@@ -372,6 +372,7 @@ struct Bench {
   uint64_t                     model_checked = 0;
 
   explicit Bench(uint32_t seed) : dut(new Vids_mci_tb), rng(seed) {}
+  ~Bench() { dut->final(); }
 
   void fail(const std::string &what) {
     if (failures++ < 10) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());

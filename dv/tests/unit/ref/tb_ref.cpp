@@ -149,6 +149,7 @@ struct Bench {
   bool                         part_holding = false;
 
   Bench(uint32_t seed) : dut(new Vids_ref_tb), rng(seed), mem(seed ^ 0x5a5a) {}
+  ~Bench() { dut->final(); }
 
   void fail(const std::string &what) {
     if (failures++ < 10) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());

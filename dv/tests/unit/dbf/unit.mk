@@ -30,3 +30,18 @@ $(BUILD)/unit/dbf_%/Vtb_dbf: $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
 	  --Mdir $(dir $@) -o Vtb_dbf $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
 
 TEST_TARGETS += test-dbf
+
+# Thresholds of every QP pair and offset against the model's tables
+DBF_THRESH_DIR := $(BUILD)/unit/dbf_thresh
+
+.PHONY: test-dbf-thresh
+
+test-dbf-thresh:
+	@mkdir -p $(DBF_THRESH_DIR)
+	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall \
+	  -Mdir $(DBF_THRESH_DIR) --top-module ids_dbf_thresh rtl/dbf/ids_dbf_thresh.sv \
+	  $(DBF_TB_DIR)/tb_dbf_thresh.cpp $(abspath dv/model/ids_tables.cpp) \
+	  -CFLAGS "-I$(abspath dv/model) -std=c++17" >/dev/null
+	$(DBF_THRESH_DIR)/Vids_dbf_thresh
+
+TEST_TARGETS += test-dbf-thresh

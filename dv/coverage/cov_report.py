@@ -2,12 +2,14 @@
 # ============================================================================
 # cov_report.py : line and branch coverage per unit
 # ============================================================================
-"""Usage: cov_report.py MERGED_DAT EXCLUSIONS TARGET_PERCENT
+"""Usage: cov_report.py MERGED_DAT EXCLUSIONS KNOWN_ISSUES TARGET_PERCENT
 
 Reads a verilator_coverage data file, drops points outside rtl/ and the
 excluded lines, and prints line, branch and user cover figures per unit.
-Exits non-zero when any unit or the total is below the target, when an
-exclusion has no reason or matches nothing, or when the file is empty."""
+A unit below the target fails unless the known-issues list names
+coverage-<unit> (coverage-total for the total), which makes it XFAIL. A
+listed unit that meets the target is XPASS. Exits non-zero on a FAIL, when
+an exclusion has no reason or matches nothing, or when the file is empty."""
 
 import os
 import re
@@ -32,8 +34,11 @@ def read_points(path):
                     key, value = item.split("\x02", 1)
                     fields[key] = value
             name = os.path.relpath(os.path.abspath(fields.get("f", "")))
+            # A module's parameter sets (ids_fifo__W12, ids_axi__Sz1) share
+            # its source lines, so a point is hit when any of them hits it.
+            page = fields.get("page", "").split("__", 1)[0]
             key = (name, int(fields.get("l", 0)), fields.get("n", ""), fields.get("t", ""),
-                   fields.get("o", ""), fields.get("page", ""))
+                   fields.get("o", ""), page)
             points[key] += int(match.group(2))
     return points
 
@@ -59,6 +64,16 @@ def read_exclusions(path):
     return rules
 
 
+def read_known(path):
+    known = set()
+    with open(path, encoding="utf-8") as text:
+        for line in text:
+            words = line.split()
+            if words and not words[0].startswith("#"):
+                known.add(words[0])
+    return known
+
+
 def excluded(rules, name, line):
     for rule in rules:
         if rule[0] == name and (rule[1] is None or rule[1][0] <= line <= rule[1][1]):
@@ -68,9 +83,11 @@ def excluded(rules, name, line):
 
 
 def main():
-    merged, exclusion_file, target = sys.argv[1], sys.argv[2], float(sys.argv[3])
+    merged, exclusion_file, known_file = sys.argv[1], sys.argv[2], sys.argv[3]
+    target = float(sys.argv[4])
     points = read_points(merged)
     rules = read_exclusions(exclusion_file)
+    known = read_known(known_file)
     if not points:
         sys.exit("coverage: no coverage points read")
 
@@ -94,24 +111,29 @@ def main():
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
+    def verdict(name, row):
+        low = percent(row["line"]) < target or percent(row["branch"]) < target
+        listed = f"coverage-{name}" in known
+        if low:
+            return ("XFAIL" if listed else "FAIL"), not listed
+        return ("XPASS" if listed else "PASS"), False
+
+    def show(name, row):
+        word, bad = verdict(name, row)
+        print(f"{name:<8} {row['line'][0]:>7}/{row['line'][1]:<7} {percent(row['line']):6.1f} "
+              f"{row['branch'][0]:>7}/{row['branch'][1]:<7} {percent(row['branch']):6.1f} "
+              f"{row['user'][0]:>5}/{row['user'][1]:<5}  {word}")
+        return bad
+
     failed = False
     total = {"line": [0, 0], "branch": [0, 0], "user": [0, 0]}
-    print(f"{'unit':<8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'user':>11}")
+    print(f"{'unit':<8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'user':>11}  verdict")
     for unit in sorted(units):
-        row = units[unit]
         for kind in total:
-            total[kind][0] += row[kind][0]
-            total[kind][1] += row[kind][1]
-        low = percent(row["line"]) < target or percent(row["branch"]) < target
-        failed |= low
-        print(f"{unit:<8} {row['line'][0]:>7}/{row['line'][1]:<7} {percent(row['line']):6.1f} "
-              f"{row['branch'][0]:>7}/{row['branch'][1]:<7} {percent(row['branch']):6.1f} "
-              f"{row['user'][0]:>5}/{row['user'][1]:<5}{'  below target' if low else ''}")
-    low = percent(total["line"]) < target or percent(total["branch"]) < target
-    failed |= low
-    print(f"{'total':<8} {total['line'][0]:>7}/{total['line'][1]:<7} {percent(total['line']):6.1f} "
-          f"{total['branch'][0]:>7}/{total['branch'][1]:<7} {percent(total['branch']):6.1f} "
-          f"{total['user'][0]:>5}/{total['user'][1]:<5}{'  below target' if low else ''}")
+            total[kind][0] += units[unit][kind][0]
+            total[kind][1] += units[unit][kind][1]
+        failed |= show(unit, units[unit])
+    failed |= show("total", total)
 
     for rule in rules:
         if rule[3] == 0:

@@ -111,7 +111,7 @@ selected=()
 while read -r name set variant source size frames x264 args; do
   case "$name" in ''|\#*) continue ;; esac
   [[ ",$sets," == *",$set,"* ]] || continue
-  [ -n "$only" ] && [ "$name" != "$only" ] && continue
+  [ -n "$only" ] && [[ ",$only," != *",$name,"* ]] && continue
   # Macroblocks to decode, four times as many cycles each in the small build
   cost=1000
   if [[ "$size" =~ ^([0-9]+)x([0-9]+)$ ]]; then

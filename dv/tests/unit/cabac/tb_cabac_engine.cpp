@@ -149,6 +149,7 @@ int main(int argc, char **argv) {
             ++reinits;
         }
     }
+    dut->final();
     printf("cabac engine: %ld bins in %ld request cycles, %ld re-initializations, seed %u\n", bins, cycles,
            reinits, seed);
     if (errors) {

@@ -64,6 +64,7 @@ int main(int argc, char **argv) {
             }
         }
     }
+    dut->final();
     printf("cabac init: %ld context states for 4 models and 52 QPs\n", checked);
     if (errors) {
         printf("cabac init: FAILED, %ld mismatches\n", errors);

@@ -903,7 +903,8 @@ known issue is listed in ``dv/tests/known_issues.txt``, one test or make target
 per line, its name first and the reason after it. The runners report a listed
 test that fails as XFAIL and do not fail ``make test`` for it. A listed test
 that passes is reported as XPASS, so that its entry can be removed. A failing
-test that is not listed fails the target.
+test that is not listed fails the target. A unit below the coverage target of
+section 10 is listed the same way, as ``coverage-<unit>``.
 
 The known issues, missed targets and features not yet built are listed below.
 Each line gives the reason.
@@ -1048,18 +1049,19 @@ Each line gives the reason.
        error flag, and the model does the same. ``test-ipr`` runs one such
        stream (``mbaff_constrained_left``) against the model. Neither the
        block nor the model detects the violation.
-   * - Coverage figures
-     - ``make coverage`` has not finished a run. The figures of section 10
-       come from a part of its top-level runs only, and several units are
-       below 90 percent there. The target is not in CI.
-   * - ``test-unit-axi`` in the coverage build
-     - Built with ``--coverage-line``, the ``ids_axi`` unit test stops in
-       cycle 9 on an AR address that is not aligned to its burst size. The
-       same test passes in the normal build. Not yet analysed.
-   * - Unit runs without a final block
-     - The ``ids_bsr``, ``ids_cabac``, ``ids_mbp``, ``ids_mci`` and
-       ``ids_ref`` testbenches never call the model's final block, so their
-       unit runs write no coverage counts.
+   * - Coverage run
+     - ``make coverage`` runs the unit tests, the default set and the 26 rows
+       of ``dv/coverage/top_runs.txt`` only (section 10), so the other full
+       and later rows add nothing to its figures. Its time on eight idle
+       cores is estimated from a loaded run, not measured. Its last run was
+       completed in two parts, the ``test-cavlc`` and ``test-itq`` group
+       being run again after the coverage flags were fixed.
+   * - Arms with a bare return
+     - Verilator 5.052 counts no ``if`` or ``case`` arm whose body is a bare
+       return. The threshold table lines of ``ids_dbf_thresh`` are excluded
+       for this reason. Such arms in ``ids_cabac_pkg``, ``ids_cabac_mb_pkg``,
+       ``ids_mbp_pkg``, ``ids_cavlc_pkg`` and ``ids_bsr_hdr`` stay in the
+       figures and read as missed whether or not a test reaches them.
    * - Bounded proofs
      - The read limit of ``ids_axi_rd`` and the ``ids_ref_miss`` fill
        properties are proved to depth 12 only (section 9).
@@ -1154,124 +1156,186 @@ the ``ids_ref`` checker in simulation only.
 10. Code coverage
 =================
 
-``make coverage`` builds the tests of ``make test`` with Verilator line and
-user coverage (``--coverage-line --coverage-user``) into their own folder,
-runs them, merges the counts with ``verilator_coverage`` and reports line and
-branch points per unit against 90 percent. A branch point is an arm of an
-``if`` or ``case``. Points outside ``rtl`` (checkers, testbenches, the
-coverage writer) are not counted. ``dv/coverage/exclusions`` lists excluded
-RTL lines, one line each with its reason, and is empty at present. The target
-fails when a test fails, when a unit or the total is below 90 percent, when an
-exclusion matches nothing or when a cover point of
-``dv/tests/cover_points.txt`` is not hit. It is not part of CI.
+``make coverage`` builds the tests with Verilator line and user coverage
+(``--coverage-line --coverage-user``) into ``build/coverage``, runs them, merges
+the counts with ``verilator_coverage`` and reports line and branch points per
+unit against 90 percent. A branch point is an arm of an ``if`` or ``case``.
+A point counts as hit when any instance in any run hit it. Points outside
+``rtl`` (checkers, testbenches, the coverage writer) are not counted. The
+coverage builds run with ``-Wno-fatal``, because the counters raise warnings
+that the normal builds do not have (UNOPTFLAT in ``ids_cavlc``, SIDEEFFECT in
+the ``ids_itq`` checkers). ``make lint`` checks the RTL without them.
 
-A bound module writes the counts from the model's final block. The harness
-and the ``ids_axi``, ``ids_cavlc``, ``ids_cmd``, ``ids_dbf``, ``ids_ipr`` and
-``ids_itq`` testbenches call the final block. The ``ids_bsr``, ``ids_cabac``,
-``ids_mbp``, ``ids_mci`` and ``ids_ref`` testbenches do not, so their unit
-runs add nothing to the figures and those units are measured by the
-top-level runs alone.
-
-One run of ``make coverage JOBS=2 TEST_PARALLEL=1`` was started and stopped
-after 69 minutes of wall time, before it finished. By then it had run the
-top-level sets (``test-top-all``, 85 passed and 9 expected failures in the
-coverage build) and the unit targets ``test-bsr``, ``test-cabac-engine``,
-``test-cabac-init``, ``test-dbf``, ``test-ipr``, ``test-mbp``,
-``test-mbp-trace-small-wide`` (expected failure), ``test-mci-large`` and
-``test-unit-cmd``. ``test-unit-axi`` failed in the coverage build (section 8).
-``test-mci-small``, ``test-ref-large``, ``test-ref-small``, ``test-cavlc``,
-``test-itq``, ``test-cabac``, ``test-cabac-small`` and ``model-check`` had not
-run. The top-level runs took 31 minutes and the harness builds 11 minutes.
-The top-level runner reported 46 of 47 cover points hit. The missed point,
-``damaged_picture_concealed``, was added to the list while the run was in
-progress, after its harness was built, so this run does not decide it.
-
-The figures merged from the 118 coverage files written by then are listed
-below. They are partial figures, not a result of the target.
+The runs that feed the figures are listed below. They run side by side as in
+``make test``, two or three groups at a time (``TEST_PARALLEL``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 15 20 15
+   :widths: 35 65
+
+   * - Run
+     - Contents
+   * - Unit tests
+     - every unit target of ``make test``: ``test-unit-axi``, ``test-bsr``,
+       ``test-cabac-engine``, ``test-cabac-init``, ``test-cabac``,
+       ``test-cabac-small``, ``test-cavlc``, ``test-unit-cmd``, ``test-dbf``,
+       ``test-dbf-thresh``, ``test-ipr``, ``test-itq``, ``test-mbp``,
+       ``test-mbp-trace-small-wide``, ``test-mci-large``, ``test-mci-small``,
+       ``test-ref-large`` and ``test-ref-small``
+   * - Project-written streams
+     - ``streams-check``, which makes the streams of the ``sg-*`` rows (no RTL)
+   * - Top-level default set
+     - the 37 rows of the default set of ``dv/tests/top_tests.txt``
+   * - Further top-level rows
+     - the 26 rows of the full and later sets named in
+       ``dv/coverage/top_runs.txt``, each with what it adds (B pictures,
+       direct modes, weighting, MBAFF, I_PCM, long-term references, damaged
+       and illegal streams, 16 references, 4096 wide)
+
+The reference model check (``model-check``) is not run, because it holds no
+RTL. The other 73 rows of the full set and 17 rows of the later set (the
+throughput rows among them) are not run, so ``make coverage`` does not
+measure them. The cover points
+of section 7 are summed over the top-level rows above, and all of them must
+be hit.
+
+``dv/coverage/exclusions`` lists excluded RTL lines, one line each with its
+reason. The target fails when a test fails, when a coverage file or the cover
+point summary is missing, when a line of a coverage file cannot be parsed,
+when an exclusion has no reason or matches nothing, when a cover point is not
+hit, or when a unit or the total is below 90 percent in lines or branches and
+is not listed. A unit below target that ``dv/tests/known_issues.txt`` lists as
+``coverage-<unit>`` (``coverage-total`` for the total) is reported as XFAIL
+and does not fail the target. A listed unit that reaches 90 percent is
+reported as XPASS, so that its line can be removed.
+
+The figures below come from one run of ``make coverage JOBS=3
+TEST_PARALLEL=2`` on this revision, on the shared eight-core machine with a
+load average of about 25 from other work. In that run the ``test-cavlc`` and
+``test-itq`` builds stopped on the counters' warnings, before
+``-Wno-fatal`` was added to the coverage flags. That group was then run
+alone with the fixed flags into the same coverage folder (both targets
+passed), and the report was made from all 173 coverage files. Every other
+unit target passed, the 63 top-level rows passed (0 failed, 0 expected
+failures) and all 47 cover points were hit. The counts are per source line,
+so a module's parameter sets (for example the two builds of ``ids_axi_spill``
+or the FIFO widths) share their points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 11 16 11 12
 
    * - Unit
-     - Lines hit
      - Lines
-     - Branches hit
+     - Lines %
      - Branches
+     - Branches %
+     - Verdict
    * - ``axi``
-     - 82 of 82
+     - 89 of 90
+     - 98.9 %
+     - 185 of 190
+     - 97.4 %
+     - PASS
+   * - ``bsr``
+     - 275 of 288
+     - 95.5 %
+     - 436 of 456
+     - 95.6 %
+     - PASS
+   * - ``cabac``
+     - 426 of 433
+     - 98.4 %
+     - 610 of 648
+     - 94.1 %
+     - PASS
+   * - ``cavlc``
+     - 252 of 260
+     - 96.9 %
+     - 400 of 406
+     - 98.5 %
+     - PASS
+   * - ``cmd``
+     - 123 of 125
+     - 98.4 %
+     - 139 of 140
+     - 99.3 %
+     - PASS
+   * - ``common``
+     - 12 of 12
      - 100.0 %
+     - 42 of 42
+     - 100.0 %
+     - PASS
+   * - ``dbf``
+     - 182 of 182
+     - 100.0 %
+     - 264 of 268
+     - 98.5 %
+     - PASS
+   * - ``ipr``
+     - 143 of 143
+     - 100.0 %
+     - 179 of 184
+     - 97.3 %
+     - PASS
+   * - ``itq``
      - 140 of 140
      - 100.0 %
-   * - ``bsr``
-     - 275 of 310
-     - 88.7 %
-     - 438 of 506
-     - 86.6 %
-   * - ``cabac``
-     - 683 of 721
-     - 94.7 %
-     - 911 of 1032
-     - 88.3 %
-   * - ``cavlc``
-     - 203 of 232
-     - 87.5 %
-     - 352 of 390
-     - 90.3 %
-   * - ``cmd``
-     - 207 of 210
-     - 98.6 %
-     - 209 of 212
-     - 98.6 %
-   * - ``common``
-     - 96 of 96
+     - 192 of 192
      - 100.0 %
-     - 424 of 424
-     - 100.0 %
-   * - ``dbf``
-     - 194 of 283
-     - 68.6 %
-     - 369 of 380
-     - 97.1 %
-   * - ``ipr``
-     - 193 of 195
-     - 99.0 %
-     - 275 of 280
-     - 98.2 %
-   * - ``itq``
-     - 257 of 259
-     - 99.2 %
-     - 358 of 362
-     - 98.9 %
+     - PASS
    * - ``mbp``
-     - 380 of 402
-     - 94.5 %
-     - 699 of 726
-     - 96.3 %
+     - 266 of 278
+     - 95.7 %
+     - 477 of 490
+     - 97.3 %
+     - PASS
    * - ``mci``
-     - 162 of 169
-     - 95.9 %
-     - 262 of 288
-     - 91.0 %
+     - 103 of 105
+     - 98.1 %
+     - 194 of 202
+     - 96.0 %
+     - PASS
    * - ``ref``
-     - 178 of 178
+     - 101 of 101
      - 100.0 %
-     - 276 of 280
-     - 98.6 %
+     - 159 of 160
+     - 99.4 %
+     - PASS
    * - ``top`` (``rtl/top``, ``ids_pkg``)
      - 0 of 0
      - n/a
      - 40 of 40
      - 100.0 %
+     - PASS
    * - Total
-     - 2910 of 3137
-     - 92.8 %
-     - 4753 of 5060
-     - 93.9 %
+     - 2112 of 2157
+     - 97.9 %
+     - 3317 of 3418
+     - 97.0 %
+     - PASS
 
-The ``ids_cavlc`` and ``ids_itq`` figures come from the top-level runs only,
-because their unit tests had not run. Of the 89 line points missed in
-``ids_dbf``, 87 are case items of the threshold tables in
-``ids_dbf_thresh.sv`` (the QP indices that no test stream reaches). No RTL
-line has been excluded. The RTL has no covergroups or cover properties, so
-the user column is empty.
+Every unit meets 90 percent in lines and branches, so the known-issues list
+holds no ``coverage-<unit>`` line. The run took 61 minutes of wall time and
+58 minutes of processor time (user and system), and the ``test-cavlc`` and
+``test-itq`` group 11 minutes of wall time beside it. On eight otherwise idle
+cores with ``JOBS=8`` the processor time alone gives about 8 minutes. The
+longest chain is the two harness builds followed by the spill rows of the
+default set, which took 7 to 8 minutes each under this load against 2 to 3
+minutes in a normal build on a less loaded machine. The target is therefore
+estimated at 15 to 20 minutes on eight idle cores. This is an estimate scaled
+from a loaded run, not a measurement.
+
+The points still missed are listed by the target in
+``build/coverage/missed.txt``. Most are error branches of the slice header
+parser (values out of range), the CABAC and CAVLC macroblock parsers and the
+weighting of ``ids_mci``, and the arms of functions in ``ids_cabac_pkg``,
+``ids_cabac_mb_pkg`` and ``ids_bsr_hdr`` whose body is a bare return.
+Verilator 5.052 counts no such arm, which ``test-dbf-thresh`` showed for the
+threshold tables of ``ids_dbf_thresh``: it drives every index and every clip
+and checks each result against the reference model's tables, and their points
+still read zero. Those table lines are the only exclusions, each with this
+reason. The other bare-return arms are left in the figures as missed, and
+lower them. The RTL has no covergroups or cover properties, so the user
+column is empty.

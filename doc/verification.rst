@@ -1053,9 +1053,7 @@ Each line gives the reason.
      - ``make coverage`` runs the unit tests, the default set and the 26 rows
        of ``dv/coverage/top_runs.txt`` only (section 10), so the other full
        and later rows add nothing to its figures. Its time on eight idle
-       cores is estimated from a loaded run, not measured. Its last run was
-       completed in two parts, the ``test-cavlc`` and ``test-itq`` group
-       being run again after the coverage flags were fixed.
+       cores is estimated from loaded runs, not measured.
    * - Arms with a bare return
      - Verilator 5.052 counts no ``if`` or ``case`` arm whose body is a bare
        return. The threshold table lines of ``ids_dbf_thresh`` are excluded
@@ -1209,17 +1207,13 @@ is not listed. A unit below target that ``dv/tests/known_issues.txt`` lists as
 and does not fail the target. A listed unit that reaches 90 percent is
 reported as XPASS, so that its line can be removed.
 
-The figures below come from one run of ``make coverage JOBS=3
-TEST_PARALLEL=2`` on this revision, on the shared eight-core machine with a
-load average of about 25 from other work. In that run the ``test-cavlc`` and
-``test-itq`` builds stopped on the counters' warnings, before
-``-Wno-fatal`` was added to the coverage flags. That group was then run
-alone with the fixed flags into the same coverage folder (both targets
-passed), and the report was made from all 173 coverage files. Every other
-unit target passed, the 63 top-level rows passed (0 failed, 0 expected
-failures) and all 47 cover points were hit. The counts are per source line,
-so a module's parameter sets (for example the two builds of ``ids_axi_spill``
-or the FIFO widths) share their points.
+The figures below come from a run of ``make coverage JOBS=3 TEST_PARALLEL=2``
+on this revision, on the shared eight-core machine with a load average of
+about 25 from other work. All 17 groups passed, the 63 top-level rows passed
+(0 failed, 0 expected failures), all 47 cover points were hit and every unit
+passed. The counts are per source line, so a module's parameter sets (for
+example the two builds of ``ids_axi_spill`` or the FIFO widths) share their
+points.
 
 .. list-table::
    :header-rows: 1
@@ -1317,15 +1311,18 @@ or the FIFO widths) share their points.
      - PASS
 
 Every unit meets 90 percent in lines and branches, so the known-issues list
-holds no ``coverage-<unit>`` line. The run took 61 minutes of wall time and
-58 minutes of processor time (user and system), and the ``test-cavlc`` and
-``test-itq`` group 11 minutes of wall time beside it. On eight otherwise idle
-cores with ``JOBS=8`` the processor time alone gives about 8 minutes. The
-longest chain is the two harness builds followed by the spill rows of the
-default set, which took 7 to 8 minutes each under this load against 2 to 3
-minutes in a normal build on a less loaded machine. The target is therefore
-estimated at 15 to 20 minutes on eight idle cores. This is an estimate scaled
-from a loaded run, not a measurement.
+holds no ``coverage-<unit>`` line. An earlier run from a clean folder, whose
+``test-cavlc`` and ``test-itq`` builds stopped on the counters' warnings
+before ``-Wno-fatal`` was added, took 61 minutes of wall time and 58 minutes
+of processor time (user and system), builds included. The passing run reused
+its harness and most unit builds and took 26.5 minutes of wall time and 27.8
+minutes of processor time. On eight otherwise idle cores with ``JOBS=8`` the
+processor time of a run from a clean folder gives about 8 minutes. The longest
+chain is the two harness builds followed by the spill rows of the default set,
+which took 7 to 8 minutes each under this load against 2 to 3 minutes in a
+normal build on a less loaded machine. The target is therefore estimated at 15
+to 20 minutes on eight idle cores. This is an estimate scaled from loaded
+runs, not a measurement.
 
 The points still missed are listed by the target in
 ``build/coverage/missed.txt``. Most are error branches of the slice header

@@ -110,6 +110,7 @@ The sets below were run on this revision by `make test`.
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams, and the top-level sets as one target | 17 of 17 targets pass | `make test` |
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 151 passed, 0 failed, 2 expected failures (`dmg-cabac-16`, `dmg-cabac-flip`), 47 of 47 cover points | `make test-top-all` |
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
+| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 97.9 % of lines and 97.0 % of branches, every unit at or above 90 %, 47 of 47 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 28 killed, 2 waived as equivalent (M13, M15), 0 failed | `make mutants` |
 
 ## Repository
@@ -133,7 +134,7 @@ Verible, g++ and ffmpeg with libx264 (Debian package `ffmpeg`). CI
 (`.ci/run`) runs
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, with and without
@@ -143,12 +144,16 @@ check against ffmpeg, the project-written streams and all three top-level sets
 `dv/tests/known_issues.txt` are reported as expected failures. `make elab`
 runs the Yosys elaboration checks, `make formal` the SymbiYosys proofs of
 `dv/formal`, and `make mutants` applies each deliberate test bug of
-`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test. On this
-machine (eight cores) one CI run took about 35 minutes to the end of
-`make test`, with other work running beside it, and `make mutants` 11
-minutes on its own.
+`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
+`make coverage` builds every unit test, the top-level default set and the
+rows of `dv/coverage/top_runs.txt` with Verilator line coverage, and fails
+when a test fails, a cover point is missed, or a unit below 90 percent of its
+lines or branches is not a known issue. On this machine (eight cores) one CI
+run took about 35 minutes to the end of `make test`, with other work running
+beside it, and `make mutants` 11 minutes on its own. `make coverage` took about
+an hour from a clean folder with `JOBS=3` under a load average of about 25
+from other work, and is estimated at 15 to 20 minutes on eight idle cores.
 
-Outside CI: `make coverage` (line, branch and cover point figures, a run of
-more than an hour), `make synth` (ASAP7 synthesis and timing of both builds),
+Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
 `make mutant-proofs` (eqy proofs of the waived mutants) and
 `make test-top-macros` (the default set on the RAM macro models).

@@ -111,7 +111,7 @@ The sets below were run on this revision by `make test`.
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams, and the top-level sets as one target | 17 of 17 targets pass | `make test` |
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls, project-written and damaged streams, corner cases, MBAFF in both builds, throughput | 151 passed, 0 failed, 2 expected failures (`dmg-cabac-16`, `dmg-cabac-flip`), 47 of 47 cover points | `make test-top-all` |
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
-| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 97.9 % of lines and 97.1 % of branches, every unit at or above 90 %, 47 of 47 cover points (earlier revision, before the last CAVLC pipeline change) | `make coverage` |
+| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.0 % of lines and 97.1 % of branches, every unit at or above 90 %, 47 of 47 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 28 killed, 2 waived as equivalent (M13, M15), 0 failed | `make mutants` |
 
 ## Repository

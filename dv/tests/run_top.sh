@@ -130,7 +130,7 @@ add_row() {
 while read -r name set variant source size frames x264 args; do
   case "$name" in ''|\#*) continue ;; esac
   [[ ",$sets," == *",$set,"* ]] || continue
-  [ -n "$only" ] && [ "$name" != "$only" ] && continue
+  [ -n "$only" ] && [[ ",$only," != *",$name,"* ]] && continue
   if [ -z "$seeds" ]; then
     add_row "$name" "$variant" "$source" "$size" "$frames" "$x264" "$args"
     continue

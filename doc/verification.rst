@@ -1237,7 +1237,8 @@ Each line gives the reason.
      - The review of the later changes (Design Review Findings, section 4)
        worked cases through the architecture and interface documents only.
        It did not read the RTL, so its failing cases name the symptom at
-       the ports and checkers, not the cause. L1, L2 and L4 are open.
+       the ports and checkers, not the cause. L1 and L2 were fixed in the
+       RTL and L4 in the model.
    * - Mutants
      - ``make mutants`` runs in CI over every unit. The table holds 31 rows:
        M02, M09, M14 and M21 left it because their lines are gone

@@ -138,6 +138,7 @@ module ids_mbp_nbctx
   logic                                 past_end;
   logic                                 spill_mode;
   logic                                 tail_fill;
+  logic                                 line_rd_ready;
 
   assign width = params.width_mbs;
   assign syn_fire = syn.valid && syn.ready;
@@ -298,7 +299,6 @@ module ids_mbp_nbctx
   logic       line_wr;
   nbx_t [1:0] line_wr_data;
   logic       line_rd_en;
-  logic       line_rd_ready;
   nbx_t       cur_bottom;
   nbx_t       cur_right;
 

@@ -1183,7 +1183,8 @@ Each line gives the reason.
        burst of a deblocking record in every row of the last picture and
        check completion, ERR_AXI and the error counter. The frame of that
        picture is not compared, because the stale neighbour data changes
-       its pixels, and no error is injected on a spill read.
+       its pixels. Errors on spill reads and on the other stores are
+       injected by the ``spill-err-*`` rows (section 3.1).
    * - Two-burst spill records
      - The deblocking record of 17 beats is the only record that travels
        as two bursts. Its path is tested at the top level only

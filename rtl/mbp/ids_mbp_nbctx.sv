@@ -139,6 +139,10 @@ module ids_mbp_nbctx
   logic                                 spill_mode;
   logic                                 tail_fill;
   logic                                 line_rd_ready;
+  logic                                 behind;
+  logic       [             MB_X_W-1:0] front_x;
+  logic       [             MB_Y_W-1:0] front_y;
+  logic       [          MB_ADDR_W-1:0] front_pair;
 
   assign width = params.width_mbs;
   assign syn_fire = syn.valid && syn.ready;
@@ -152,7 +156,7 @@ module ids_mbp_nbctx
 
   // Pairs concealed after the last slice's error are filled in before the
   // picture end passes, or the spill engine would wait for their records.
-  assign tail_fill = spill_mode && !past_end && (syn.kind == SYN_PIC_END);
+  assign tail_fill = spill_mode && (behind || !past_end) && (syn.kind == SYN_PIC_END);
 
   assign syn.ready = (state == ST_IDLE) &&
       ((syn.kind == SYN_SLICE_START) || (tok_ready && line_wr_ready && !tail_fill));
@@ -177,6 +181,10 @@ module ids_mbp_nbctx
       first_pair <= '0;
       mbaff      <= 1'b0;
       slice_b    <= 1'b0;
+      behind     <= 1'b0;
+      front_x    <= '0;
+      front_y    <= '0;
+      front_pair <= '0;
     end else begin
       // A slice start can arrive in the cycle of the picture start.
       if (pic_start) begin
@@ -204,8 +212,20 @@ module ids_mbp_nbctx
             div_quot   <= '0;
             div_step   <= ($clog2(DIV_STEPS + 1))'(DIV_STEPS);
             state      <= ST_DIV;
+            if (behind && !pic_start) begin
+              pos_x    <= front_x;
+              pos_y    <= front_y;
+              pos_pair <= front_pair;
+              behind   <= 1'b0;
+            end
           end else if (syn.valid && tail_fill) begin
             state <= ST_TAIL;
+            if (behind) begin
+              pos_x    <= front_x;
+              pos_y    <= front_y;
+              pos_pair <= front_pair;
+              behind   <= 1'b0;
+            end
           end
         end
 
@@ -222,13 +242,19 @@ module ids_mbp_nbctx
 
         // Gap entries only keep the spill order, and a slice that starts
         // past the picture takes none. A slice behind the position is
-        // dropped by the entropy decoder and must not move it back.
+        // dropped, so its macroblocks are served from their own position
+        // but never written, and the store position comes back at the next
+        // slice or the picture end.
         ST_POS: begin
           if (spill_mode && (pos_pair < first_pair) && !past_end) begin
             state <= ST_GAP;
-          end else if (first_pair < pos_pair) begin
-            state <= ST_PUSH;
           end else begin
+            if (first_pair < pos_pair) begin
+              behind     <= 1'b1;
+              front_x    <= pos_x;
+              front_y    <= pos_y;
+              front_pair <= pos_pair;
+            end
             pos_x    <= MB_X_W'(div_rem);
             pos_y    <= div_quot;
             pos_pair <= first_pair;
@@ -250,6 +276,7 @@ module ids_mbp_nbctx
 
         default: state <= ST_IDLE;
       endcase
+      if (pic_start) behind <= 1'b0;
     end
   end
 
@@ -309,7 +336,9 @@ module ids_mbp_nbctx
     cur_right.side  = make_edge(syn.mb, 1'b1);
   end
 
-  assign line_wr = pos_step;
+  // A dropped slice's records would break the spill order. Narrow pictures
+  // keep them, as the entropy decoders send no macroblock of such a slice.
+  assign line_wr = pos_step && !(behind && spill_mode);
   assign line_wr_data = gap_wr ? '0 : mbaff ? {cur_bottom, top_bottom_q} : {cur_bottom, cur_bottom};
 
   ids_line_store #(

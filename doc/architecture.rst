@@ -530,11 +530,15 @@ to c of the row above again, so each write releases one slot once the first row
 is past. A read at a column not yet filled, or a write with a full put queue,
 stalls the unit. The slot of a record follows from the fill position and the
 reader's row and column, so the store needs no tags. The units keep the write
-order exact. In a spilling picture ``ids_mbp`` writes an empty entry for each
-pair that no slice covered, and ``ids_dbf_store`` compares full column numbers
+order exact. In a spilling picture ``ids_mbp`` writes an empty entry into the
+entropy context store for each pair that no slice covered, at the next slice
+start, and for each pair left after the last slice, before the picture end
+passes. Each empty entry waits for the record above it, because its write
+releases that record's slot. ``ids_dbf_store`` compares full column numbers
 for its same-column bypass. A slice that starts at or before a decoded
-macroblock is dropped by both entropy decoders before it reaches the entropy
-context store, so it does not move the write position back.
+macroblock is dropped by both entropy decoders, which send its start but none
+of its macroblocks. ``ids_mbp`` keeps the store's write position at such a
+start and serves any request of the slice from the slice's own position.
 
 The spill engine (``ids_axi_spill``) keeps per store the write, response, read
 and fill positions of the current picture. It writes a full aligned group of

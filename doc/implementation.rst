@@ -110,11 +110,12 @@ The figures below come from the unit runs and the whole-design runs of
 separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
-unit. The ``ids_cabac`` and ``ids_dbf`` figures were taken before the
-macroblock-layer context selection moved into ``ids_cabac_mbctx`` and the edge
-filter pipeline into ``ids_dbf_edge``. The ``ids_cavlc`` rows and both
-whole-design runs predate the CAVLC changes of section 4, whose own figures are
-given there. Every other unit was synthesized from the RTL as it stands.
+unit. ``build/syn/summary.txt`` lists the source revision of each unit
+netlist. Every netlist was synthesized from RTL identical to this revision's,
+with two exceptions that change no logic: ``ids_dbf`` was synthesized before
+its edge filter pipeline moved into the file ``ids_dbf_edge.sv``, and
+``ids_mci`` before the slice header gained the ``no_reference`` field, which
+``ids_mci`` does not use.
 
 The large build is listed below.
 
@@ -123,10 +124,10 @@ Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS
                                       (um2)              (um2)       (ps)    (ps)    endpoints
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 ids_cmd      58,216        13,247     9,142      0       0           1612.1  0       0
-ids_bsr      70,865        10,371     9,464      0       0           1264.7  0       0
-ids_cavlc    31,447        4,445      4,153      0       0           -73.3   -407.0  7
-ids_cabac    113,364       10,641     13,325     0       0           125.6   0       0
-ids_mbp      186,154       24,705     23,835     36      9,815       588.8   0       0
+ids_bsr      71,142        10,374     9,455      0       0           1240.9  0       0
+ids_cavlc    37,383        4,436      4,710      0       0           311.4   0       0
+ids_cabac    112,815       10,642     13,329     0       0           252.7   0       0
+ids_mbp      185,827       24,743     23,747     36      9,815       666.8   0       0
 ids_itq      171,516       11,181     19,693     4       1,101       1106.0  0       0
 ids_ref      213,746       22,671     26,817     33      9,081       692.1   0       0
 ids_mci      253,785       26,820     32,024     0       0           1302.4  0       0
@@ -134,7 +135,7 @@ ids_ipr      58,576        5,620      7,219      16      4,403       1279.8  0  
 ids_dbf      287,379       22,016     32,480     70      19,171      520.5   0       0
 ids_axi      75,503        12,163     10,001     6       1,651       261.7   0       0
 ids_ent_mux  7,253         0          668        0       0           1565.6  0       0
-ids_top      1,527,804     163,880    188,821    165     45,223      91.1    0       0
+ids_top      1,533,141     163,913    189,284    165     45,223      236.5   0       0
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
 The small build is listed below.
@@ -144,10 +145,10 @@ Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS
                                       (um2)              (um2)       (ps)    (ps)    endpoints
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 ids_cmd      58,862        13,247     9,223      0       0           1654.8  0       0
-ids_bsr      70,865        10,371     9,464      0       0           1264.7  0       0
-ids_cavlc    31,447        4,445      4,153      0       0           -73.3   -407.0  7
-ids_cabac    92,113        10,111     11,118     0       0           541.4   0       0
-ids_mbp      214,209       29,928     27,731     24      1,978       680.9   0       0
+ids_bsr      71,142        10,374     9,455      0       0           1240.9  0       0
+ids_cavlc    37,383        4,436      4,710      0       0           311.4   0       0
+ids_cabac    92,779        10,112     11,179     0       0           533.0   0       0
+ids_mbp      213,790       29,963     27,714     24      1,978       654.8   0       0
 ids_itq      126,098       10,931     15,038     4       1,101       1030.5  0       0
 ids_ref      464,356       78,041     63,237     0       0           1365.9  0       0
 ids_mci      160,649       24,070     21,514     0       0           1313.2  0       0
@@ -155,70 +156,38 @@ ids_ipr      71,517        8,236      9,074      12      989         1232.1  0  
 ids_dbf      308,229       26,057     35,292     49      4,332       405.9   0       0
 ids_axi      75,276        12,137     9,986      6       1,651       277.6   0       0
 ids_ent_mux  7,253         0          668        0       0           1565.6  0       0
-ids_top      1,680,874     227,574    216,498    95      10,051      342.1   0       0
+ids_top      1,687,334     227,604    217,089    95      10,051      511.4   0       0
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
 The small build's ``ids_ref`` holds its 8 KB cache in flip-flops, because each
 of its sixteen data banks is 4,096 bits and stays below the macro threshold of
-the RAM wrappers. It is the largest unit of the small build for that reason.
+the RAM wrappers. It is the largest unit of the small build for that reason,
+and it makes the small build larger than the large one.
 
-4. Failing paths
-================
+4. Worst paths
+==============
 
-In the runs of section 3 the only unit with negative slack is
-``ids_cavlc``. Its seven failing endpoints are the ports ``bits.advance_len`` and ``bits.advance``,
-reached from ``bits.window`` through the CAVLC residual pipeline, and the worst
-misses by 73.3 ps. The unit run gives each of these ports 600 ps outside the
-unit, on both sides, so the path is a failure of the port budget. The same loop
-runs from the bit window register of ``ids_bsr`` through ``ids_cavlc`` and
-``ids_ent_mux`` back to the bit window, and in the small build's whole design
-this is the worst path, with 342.1 ps of slack and 51 of its cells in
-``ids_cavlc``. In the large build's whole design the loop is not among the
+No path of either build misses 3.0 ns before placement. The worst path of the
+large build's whole design is the CABAC loop, from the engine's result
+register (``u_engine.rsp_two``) through ``ids_ent_mux`` to the bit window
+registers of ``ids_bsr``, with 236.5 ps of slack. The twenty worst paths of
+the large build all take this loop, which is the first path to watch once
+wires are placed. In the unit run of ``ids_cabac`` the same path ends at
+``bits.advance_len`` with 252.7 ps against the port budget.
+
+The worst path of the small build's whole design runs from the read response
+ID of ``ids_axi`` (``u_rd.r_id``) to the write enables of the deblocking line
+store macros in ``ids_dbf``, with 511.4 ps. The small build's CABAC engine
+decodes one bin per cycle, and its loop to the bit window is not among the
 twenty worst paths.
 
-The worst path of the large build's whole design is the CABAC loop, from the
-engine's result register (``u_engine.rsp_bin1``) through ``ids_ent_mux`` to the
-bit window of ``ids_bsr``, with 91.1 ps of slack and 61 of its 80 cells in
-``ids_cabac``. The twenty worst paths of the large build all take this loop.
-In the unit run of ``ids_cabac`` the same path ends at ``bits.advance`` with
-125.6 ps against the port budget. It is the first path to watch once wires are
-placed. In the small build, with one bin per cycle, the worst path of
-``ids_cabac`` has 541.4 ps.
-
-``ids_cavlc`` now asserts ``advance`` from the state of the parser that owns the
+``ids_cavlc`` asserts ``advance`` from the state of the parser that owns the
 window and forms the element length without validity checks (architecture
-document, section 4.8). On this revision the unit runs of the loop's units and
-a timing run of the loop across them gave the figures below. The loop run is
-the whole-design run of ``make synth`` restricted to those units. The top level
-was stitched by ``syn/stitch.tcl``, and ``syn/sta.tcl`` linked it with the
-netlists of ``ids_bsr``, ``ids_ent_mux``, ``ids_cavlc`` and ``ids_cabac`` from
-their unit runs and left the other units as blackboxes. The whole-design runs
-of section 3 predate these changes.
-
-===================================  ======================================  ========
-Run                                  Make target                             WNS (ps)
-===================================  ======================================  ========
-``ids_cavlc`` unit, large build      ``build/syn/large/cavlc/status``        293.9
-``ids_cavlc`` unit, small build      ``build/syn/small/cavlc/status``        293.9
-``ids_bsr`` unit                     ``build/syn/large/bsr/status``          1264.7
-``ids_ent_mux`` unit                 ``build/syn/large/ent_mux/status``      1565.6
-``ids_cabac`` unit                   ``build/syn/large/cabac/status``        190.2
-CAVLC loop, window to window         the unit runs above, then ``sta.tcl``   754.5
-CABAC loop, engine result to window  the unit runs above, then ``sta.tcl``   165.4
-===================================  ======================================  ========
-
-The worst path of the ``ids_cavlc`` unit run goes from ``bits.window[63]`` to
-``bits.advance_len[3]`` and stays within the 600 ps port budgets on both sides.
-``bits.advance`` no longer depends on the window. On the worst path of the CAVLC
-loop the window leaves its register after 109.0 ps and passes ``ids_ent_mux``
-by 174.2 ps. The length leaves ``ids_ent_mux`` after 1,615.9 ps, 37 cells
-later, and reaches the window register after 2,172.1 ps, 22 cells later in
-``ids_bsr``.
-
-The CABAC loop, from the engine's result register ``rsp_bin1`` to the window
-registers, has 165.4 ps of slack with the same unit netlists, against 91.1 ps
-in the large build's whole-design run of section 3, which predates these
-changes.
+document, section 4.8). Its unit run has 311.4 ps (``bits.window[60]`` to
+``bits.advance_len[2]``, within the 600 ps port budgets on both sides), and the
+CAVLC loop from the window register back to it is not among the twenty worst
+paths of either whole design. Before this change the unit run missed its port
+budget by 73.3 ps.
 
 The shift and saturation stage of ``ids_itq``, the tag compare and miss
 allocation of ``ids_ref``, the read arbitration of ``ids_axi`` and the token

@@ -1218,22 +1218,14 @@ Each line gives the reason.
        element other than an mvd pair still takes a cycle of its own, which
        dominates where blocks carry few coefficients.
    * - Timing closure
-     - ``make synth`` fails on the runs of this document's figures. The
-       ``ids_cavlc`` unit run of both builds, before the latest CAVLC changes,
-       missed its port budget by 73.3 ps at seven endpoints (``bits.window``
-       to ``bits.advance_len`` and ``bits.advance``). In the small build's
-       whole design the same CAVLC to bit window loop met 3.0 ns with
-       342.1 ps, and the large build's whole design met with 91.1 ps on the
-       CABAC to bit window loop, so no path of either whole design failed.
-       After the CAVLC changes the ``ids_cavlc`` unit run meets with 293.9 ps,
-       the CAVLC loop has 754.5 ps and the CABAC loop 165.4 ps, timed over the
-       netlists of ``ids_bsr``, ``ids_ent_mux``, ``ids_cavlc`` and
-       ``ids_cabac`` with the other units as blackboxes (implementation
-       document, section 4). ``make synth`` has not been run on this
-       revision as a whole. The ``ids_cabac`` and ``ids_dbf`` figures predate
-       the split into ``ids_cabac_mbctx`` and ``ids_dbf_edge``. Placement and
-       routing have been run for the CABAC arithmetic engine alone
-       (``make synth-unit``).
+     - ``make synth`` meets 3.0 ns in every unit run and in both whole
+       designs (large build +236.5 ps, small build +511.4 ps), before
+       placement with ideal clocks and pin loads. Placement and routing
+       (``make pnr``) and the gate-level run from X, which a release needs,
+       have not been run. Only the CABAC arithmetic engine has been routed
+       (``make synth-unit``). The ``ids_dbf`` and ``ids_mci`` netlists
+       predate two changes that alter no logic (implementation document,
+       section 3).
    * - Review of later architecture changes
      - The review of the later changes (Design Review Findings, section 4)
        worked cases through the architecture and interface documents only.

@@ -71,10 +71,9 @@ says otherwise.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not done yet: the whole design has not been timed on this revision with every
-unit and CAVLC does not reach about one coefficient per cycle. The full list is
-in
-`doc/verification.rst`, section 8.
+Not done yet: CAVLC does not reach about one coefficient per cycle, and
+placement and routing of the whole design, which a release needs, have not
+been run. The full list is in `doc/verification.rst`, section 8.
 
 ## Measured results
 
@@ -99,10 +98,9 @@ measured alone.
 | Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.60 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
-| Entropy loops to the bit window at 3.0 ns, ASAP7 slow corner, large build, `ids_bsr`, `ids_ent_mux`, `ids_cavlc` and `ids_cabac` netlists timed together before placement | no negative slack | CAVLC loop +754.5 ps, CABAC loop +165.4 ps | `make build/syn/large/<unit>/status`, then `syn/sta.tcl` over `ids_top` from `syn/stitch.tcl` |
-| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +342.1 ps, worst path the CAVLC to bit window loop (before the latest CAVLC changes); 1,680,874 cells, 216,498 um2 of cells and 95 macros (10,051 um2) | `make synth` |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +91.1 ps, worst path the CABAC engine to bit window loop (before the latest CAVLC changes); 1,527,804 cells, 188,821 um2 of cells and 165 macros (45,223 um2) | `make synth` |
-| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit run meets except `ids_cavlc` before the latest CAVLC changes (-73.3 ps, 7 endpoints, `bits.window` to `bits.advance_len`); `ids_cavlc` of this revision meets with +293.9 ps | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +511.4 ps, worst path `ids_axi` read ID to the `ids_dbf` line store macros; 1,687,334 cells, 217,089 um2 of cells and 95 macros (10,051 um2) | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +236.5 ps, worst path the CABAC engine to bit window loop; 1,533,141 cells, 189,284 um2 of cells and 165 macros (45,223 um2) | `make synth` |
+| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +252.7 ps (large), `ids_axi` +277.6 ps (small), `ids_cavlc` +311.4 ps | `make synth` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 
 The sets below were run by `make test` and `make test-top-all` on earlier

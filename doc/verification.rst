@@ -1242,10 +1242,10 @@ Each line gives the reason.
        M36, which ``dv/mutants/run.sh M35 M36`` ran on their own: both were
        killed. The ``ids_cabac`` rows run ``test-cabac``, because the
        top-level default set run alone in each copy takes longer than the
-       runner's 30-minute limit. One ``make mutants`` run on the revision
-       before the third draw took 11 minutes on eight cores: every unit's
-       unmutated test passed, 28 rows were killed, and M13 and M15 survived
-       and are the two waivers, each equivalent for the reason in its row.
+       runner's 30-minute limit. One ``make mutants`` run on this revision
+       took 11 minutes on eight cores: every unit's unmutated test passed,
+       29 rows were killed, and M13 and M15 survived and are the two
+       waivers, each equivalent for the reason in its row.
        ``make mutant-proofs`` proves M15 equivalent with eqy: the variables
        of the ``always_comb`` block around the mutated line are left
        unmatched, so the proof holds at every register and output of

@@ -1438,15 +1438,12 @@ is not listed. A unit below target that ``dv/tests/known_issues.txt`` lists as
 and does not fail the target. A listed unit that reaches 90 percent is
 reported as XPASS, so that its line can be removed.
 
-The figures below come from a run of ``make coverage JOBS=3 TEST_PARALLEL=2``
-on the shared eight-core machine with other work running beside it. A later
-run on this revision, after the last ``ids_cavlc`` pipeline change, also
-passed in 11.0 minutes and changed only the ``cavlc`` row (282 of 289 lines,
-97.6 %, 418 of 424 branches, 98.6 %) and the total (2139 of 2183 lines,
-98.0 %, 3330 of 3430 branches, 97.1 %). All 17 groups passed, the 63 top-level rows passed (0 failed, 0
-expected failures), all 47 cover points were hit and every unit passed. The
-counts are per source line, so a module's parameter sets (for example the two
-builds of ``ids_axi_spill`` or the FIFO widths) share their points.
+The figures below come from the ``make coverage`` run of CI (``.ci/run`` on
+a clean clone of this revision, eight cores). Its tests ran for 622 seconds,
+all 17 groups and the top-level rows passed, all 51 cover points were hit and
+every unit passed. The counts are per source line, so a module's parameter
+sets (for example the two builds of ``ids_axi_spill`` or the FIFO widths)
+share their points.
 
 .. list-table::
    :header-rows: 1
@@ -1465,22 +1462,22 @@ builds of ``ids_axi_spill`` or the FIFO widths) share their points.
      - 97.4 %
      - PASS
    * - ``bsr``
-     - 275 of 288
-     - 95.5 %
-     - 436 of 456
+     - 278 of 288
+     - 96.5 %
+     - 434 of 454
      - 95.6 %
      - PASS
    * - ``cabac``
      - 423 of 430
      - 98.4 %
-     - 601 of 638
-     - 94.2 %
+     - 602 of 638
+     - 94.4 %
      - PASS
    * - ``cavlc``
-     - 252 of 260
-     - 96.9 %
-     - 400 of 406
-     - 98.5 %
+     - 282 of 289
+     - 97.6 %
+     - 418 of 424
+     - 98.6 %
      - PASS
    * - ``cmd``
      - 123 of 125
@@ -1513,10 +1510,10 @@ builds of ``ids_axi_spill`` or the FIFO widths) share their points.
      - 100.0 %
      - PASS
    * - ``mbp``
-     - 266 of 278
+     - 268 of 280
      - 95.7 %
-     - 477 of 490
-     - 97.3 %
+     - 486 of 500
+     - 97.2 %
      - PASS
    * - ``mci``
      - 103 of 105
@@ -1527,19 +1524,19 @@ builds of ``ids_axi_spill`` or the FIFO widths) share their points.
    * - ``ref``
      - 101 of 101
      - 100.0 %
-     - 159 of 160
-     - 99.4 %
+     - 160 of 160
+     - 100.0 %
      - PASS
-   * - ``top`` (``rtl/top``, ``ids_pkg``)
+   * - ``top``
      - 0 of 0
-     - n/a
+     - 100.0 %
      - 40 of 40
      - 100.0 %
      - PASS
    * - Total
-     - 2109 of 2154
-     - 97.9 %
-     - 3312 of 3412
+     - 2144 of 2185
+     - 98.1 %
+     - 3339 of 3438
      - 97.1 %
      - PASS
 

@@ -110,7 +110,7 @@ The sets below were run on this revision by the make targets named.
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (72), and the top-level sets as one target | 18 of 18 targets pass | `make test` |
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, truncated, damaged and project-written streams, corner cases, MBAFF in both builds, throughput | 204 passed, 0 failed, no expected failures, 51 of 51 cover points | `make test-top-all` |
 | Formal proofs (FIFO, AXI read IDs, reference miss table) | 7 of 7 tasks pass | `make formal` |
-| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.0 % of lines and 97.1 % of branches, every unit at or above 90 %, 47 of 47 cover points | `make coverage` |
+| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.1 % of lines and 97.1 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 31 rows: 29 killed, 2 waived as equivalent (M13, M15, the latter proved by `make mutant-proofs`), 0 failed | `make mutants` |
 
 ## Repository
@@ -149,10 +149,8 @@ runs the Yosys elaboration checks, `make formal` the SymbiYosys proofs of
 rows of `dv/coverage/top_runs.txt` with Verilator line coverage, and fails
 when a test fails, a cover point is missed, or a unit below 90 percent of its
 lines or branches is not a known issue. On this machine (eight cores) one CI
-run took about 35 minutes to the end of `make test`, with other work running
-beside it, and `make mutants` 11 minutes on its own. `make coverage` took about
-an hour from a clean folder with `JOBS=3` under a load average of about 25
-from other work, and is estimated at 15 to 20 minutes on eight idle cores.
+run of this revision on a clean clone took 47 minutes: about 20 to the end of
+`make test`, 11 for `make mutants` and 10 for `make coverage`.
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
 `make mutant-proofs` (eqy proofs of the waived mutants) and

@@ -499,4 +499,43 @@ package ids_pkg;
   localparam int unsigned COL_RECORD_BYTES = 128;
   localparam int unsigned COL_RECORD_BEATS = COL_RECORD_BYTES / 16;
 
+  // ==========================================================================
+  // Temporal scaling, ITU-T H.264 clauses 8.4.1.2.3 and 8.4.2.3.1
+  // ==========================================================================
+  localparam int unsigned TX_W = 16;
+  localparam int unsigned DSF_W = 11;
+
+  typedef logic signed [TX_W-1:0] tx_t;
+  typedef tx_t [255:0] tx_table_t;
+
+  // tx = (16384 + Abs(td / 2)) / td for every clipped td, indexed by the
+  // 8-bit two's complement of td. A constant table, so no divider is built.
+  function automatic tx_table_t tx_table();
+    tx_table_t table_value;
+    int        td;
+    for (int i = 0; i < 256; i++) begin
+      td = (i < 128) ? i : i - 256;
+      if (td == 0) table_value[i] = '0;
+      else table_value[i] = TX_W'((16384 + ((td < 0) ? -td : td) / 2) / td);
+    end
+    return table_value;
+  endfunction
+
+  // tb and td are clipped to -128..127
+  function automatic logic signed [7:0] clip_dist(input logic signed [POC_W:0] value);
+    if (value < -128) return -8'sd128;
+    else if (value > 127) return 8'sd127;
+    else return value[7:0];
+  endfunction
+
+  // DistScaleFactor = Clip3(-1024, 1023, (tb * tx + 32) >> 6)
+  function automatic logic signed [DSF_W-1:0] dist_scale(input logic signed [7:0] tb,
+                                                         input tx_t tx);
+    logic signed [TX_W+8:0] scaled;
+    scaled = ((TX_W + 9)'(tb) * (TX_W + 9)'(tx) + (TX_W + 9)'(32)) >>> 6;
+    if (scaled < -1024) return DSF_W'(-1024);
+    else if (scaled > 1023) return DSF_W'(1023);
+    else return scaled[DSF_W-1:0];
+  endfunction
+
 endpackage

@@ -33,8 +33,6 @@ module ids_mbp_direct
     output logic        [         15:0]             col_zero
 );
 
-  localparam int unsigned TX_W = 16;
-  localparam int unsigned DSF_W = 11;
   localparam int unsigned DSF_DEPTH = 128;
   localparam int unsigned DSF_AW = $clog2(DSF_DEPTH);
   localparam int unsigned FRAME_ENTRIES = 16;
@@ -46,34 +44,12 @@ module ids_mbp_direct
     VS_FLD_TO_FRM
   } vscale_e;
 
-  // ==========================================================================
-  // tx = (16384 + |td / 2|) / td over td = -128..127, a constant table
-  // ==========================================================================
-  typedef logic signed [TX_W-1:0] tx_tab_t[256];
-
-  function automatic tx_tab_t make_tx();
-    tx_tab_t table_out;
-    int      td;
-    int      half;
-    for (int i = 0; i < 256; i++) begin
-      td = i - 128;
-      half = (td < 0 ? -td : td) / 2;
-      table_out[i] = (td == 0) ? TX_W'(0) : TX_W'((16384 + half) / td);
-    end
-    return table_out;
-  endfunction
-
-  localparam tx_tab_t TX = make_tx();
+  // Temporal scaling table
+  localparam tx_table_t TX = tx_table();
 
   function automatic logic signed [POC_W-1:0] min_poc(input logic signed [POC_W-1:0] a,
                                                       input logic signed [POC_W-1:0] b);
     return (a < b) ? a : b;
-  endfunction
-
-  function automatic logic signed [7:0] clip8(input logic signed [POC_W:0] value);
-    if (value < -128) return -8'sd128;
-    else if (value > 127) return 8'sd127;
-    else return value[7:0];
   endfunction
 
   // ==========================================================================
@@ -164,11 +140,8 @@ module ids_mbp_direct
   logic                     tx_valid;
   logic        [DSF_AW-1:0] tx_addr;
   logic signed [       7:0] tx_tb;
-  logic signed [  TX_W-1:0] tx_q;
+  tx_t                      tx_q;
   logic                     tx_copy;
-  logic signed [  TX_W+8:0] product;
-  logic signed [  TX_W+8:0] scaled;
-  logic signed [ DSF_W-1:0] scaled_clip;
   logic                     table_done;
   logic        [       1:0] near_step;
   logic signed [   POC_W:0] near_top;
@@ -188,14 +161,6 @@ module ids_mbp_direct
   assign setup_end     = table_mbaff ? 7'(ALL_ENTRIES - 1) : 7'(FRAME_ENTRIES - 1);
   assign setup_last    = setup_count == setup_end;
   assign cur_frame_poc = min_poc(cur_poc_top, cur_poc_bottom);
-  assign product       = tx_tb * tx_q;
-  assign scaled        = (product + 32) >>> 6;
-
-  always_comb begin
-    if (scaled < -1024) scaled_clip = DSF_W'(-1024);
-    else if (scaled > 1023) scaled_clip = DSF_W'(1023);
-    else scaled_clip = DSF_W'(scaled);
-  end
 
   // Entry addresses: frame {00, refIdx}, field {1, parity, refIdx}. Counts
   // 16 to 47 are top field macroblocks and 48 to 79 bottom ones.
@@ -265,14 +230,13 @@ module ids_mbp_direct
       end
 
       pb_addr <= pa_addr;
-      pb_tb   <= clip8((POC_W + 1)'(pa_cur) - (POC_W + 1)'(pa_poc0));
-      pb_td   <= clip8((POC_W + 1)'(pa_poc1) - (POC_W + 1)'(pa_poc0));
+      pb_tb   <= clip_dist((POC_W + 1)'(pa_cur) - (POC_W + 1)'(pa_poc0));
+      pb_td   <= clip_dist((POC_W + 1)'(pa_poc1) - (POC_W + 1)'(pa_poc0));
       pb_long <= pa_long;
 
-      // The table index is td + 128, which flips the sign bit.
       tx_addr <= pb_addr;
       tx_tb   <= pb_tb;
-      tx_q    <= TX[{~pb_td[7], pb_td[6:0]}];
+      tx_q    <= TX[$unsigned(pb_td)];
       tx_copy <= pb_long || (pb_td == 0);
 
       // topAbsDiffPOC against bottomAbsDiffPOC (table 8-6)
@@ -353,7 +317,7 @@ module ids_mbp_direct
       .clk    (clk),
       .wr_en  (tx_valid),
       .wr_addr(tx_addr),
-      .wr_data({tx_copy, scaled_clip}),
+      .wr_data({tx_copy, dist_scale(tx_tb, tx_q)}),
       .rd_en  (s0_valid),
       .rd_addr(dsf_rd_addr),
       .rd_data(dsf_rd_data)

@@ -35,21 +35,8 @@ module ids_mci_wgt
   localparam int unsigned CTX_DEPTH = 8;
   localparam int unsigned STAGES = 5;
 
-  // ==========================================================================
-  // Constant table tx = (16384 + Abs(td / 2)) / td, clause 8.4.2.3.1
-  // ==========================================================================
-  function automatic logic [255:0][15:0] tx_table();
-    logic [255:0][15:0] table_value;
-    for (int i = 0; i < 256; i++) begin
-      int td;
-      td = i < 128 ? i : i - 256;
-      if (td == 0) table_value[i] = '0;
-      else table_value[i] = 16'((16384 + (td < 0 ? -td : td) / 2) / td);
-    end
-    return table_value;
-  endfunction
-
-  localparam logic [255:0][15:0] TX_TABLE = tx_table();
+  // Temporal scaling table
+  localparam tx_table_t TX = tx_table();
 
   // ==========================================================================
   // Slice table copy
@@ -267,18 +254,12 @@ module ids_mci_wgt
   // ==========================================================================
   // P3: clipped distances and tx
   // ==========================================================================
-  function automatic logic signed [7:0] clip8(input logic signed [POC_W:0] v);
-    if (v < -128) return -8'sd128;
-    if (v > 127) return 8'sd127;
-    return 8'(v);
-  endfunction
-
-  mv_part_t           p3_part;
-  bank_hdr_t          p3_hdr;
-  entry_t      [ 1:0] p3_entry;
-  logic signed [ 7:0] p3_tb;
-  logic signed [15:0] p3_tx;
-  logic               p3_td_zero;
+  mv_part_t          p3_part;
+  bank_hdr_t         p3_hdr;
+  entry_t      [1:0] p3_entry;
+  logic signed [7:0] p3_tb;
+  tx_t               p3_tx;
+  logic              p3_td_zero;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid[2] <= 1'b0;
@@ -290,8 +271,8 @@ module ids_mci_wgt
       p3_part    <= p2_part;
       p3_hdr     <= p2_hdr;
       p3_entry   <= p2_entry;
-      p3_tb      <= clip8(p2_tb_full);
-      p3_tx      <= TX_TABLE[clip8(p2_td_full)];
+      p3_tb      <= clip_dist(p2_tb_full);
+      p3_tx      <= TX[$unsigned(clip_dist(p2_td_full))];
       p3_td_zero <= p2_td_full == '0;
     end
   end
@@ -299,19 +280,14 @@ module ids_mci_wgt
   // ==========================================================================
   // P4: DistScaleFactor
   // ==========================================================================
-  logic signed [23:0] scale_product;
-  logic signed [17:0] scale_shifted;
   // Records travel whole; synthesis drops the fields no stage reads
   /* verilator lint_off UNUSEDSIGNAL */
-  mv_part_t           p4_part;
-  bank_hdr_t          p4_hdr;
+  mv_part_t                p4_part;
+  bank_hdr_t               p4_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_t      [ 1:0] p4_entry;
-  logic signed [10:0] p4_dsf;
-  logic               p4_td_zero;
-
-  assign scale_product = 24'(p3_tb) * 24'(p3_tx) + 24'sd32;
-  assign scale_shifted = 18'(scale_product >>> 6);
+  entry_t      [      1:0] p4_entry;
+  logic signed [DSF_W-1:0] p4_dsf;
+  logic                    p4_td_zero;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid[3] <= 1'b0;
@@ -324,9 +300,7 @@ module ids_mci_wgt
       p4_hdr     <= p3_hdr;
       p4_entry   <= p3_entry;
       p4_td_zero <= p3_td_zero;
-      if (scale_shifted < -1024) p4_dsf <= -11'sd1024;
-      else if (scale_shifted > 1023) p4_dsf <= 11'sd1023;
-      else p4_dsf <= 11'(scale_shifted);
+      p4_dsf     <= dist_scale(p3_tb, p3_tx);
     end
   end
 

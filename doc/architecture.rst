@@ -246,6 +246,28 @@ condition of a frame macroblock beside a field neighbour in MBAFF the standard
 tests ref_idx greater than 1, so the store keeps both "greater than 0" and
 "greater than 1" per partition and list.
 
+A pair that no slice covered, and a pair left after the last slice, takes an
+empty entry at its column, so the store position follows the pair order of
+the picture. The rule is the same for every picture width in both builds. The
+empty entries for a gap are written while the slice start that ends the gap is
+held in ``ids_mbp_nbctx``, and those after the last slice while the picture end
+is held, one pair a cycle whenever the line store is ready. The held record is
+then passed on to the sequencer. An empty entry is never read as available,
+because a neighbour pair is available only when it lies in the current slice.
+In a narrow picture or in the large build the line store is always ready, so a
+gap of n pairs delays the slice start or the picture end by about n cycles. In a
+spilling picture an empty entry waits for the record above it, like any other
+write (section 6.3).
+
+The sequencer sends the marker of a slice bank when it takes the next slice
+start or the picture end. It takes either only once the motion engine holds
+no macroblock and no marker is pending, and ``ids_mbp_out`` sends a marker
+only after the macroblock in hand, so the marker follows every partition of
+the slice. A marker waits there only for room in the two partition queues,
+and no second marker can overwrite it. Empty entries therefore change only
+when a slice start or the picture end reaches the sequencer, never whether
+it does, and every slice bank gets its marker.
+
 4.6 Intra neighbours
 --------------------
 
@@ -530,11 +552,11 @@ to c of the row above again, so each write releases one slot once the first row
 is past. A read at a column not yet filled, or a write with a full put queue,
 stalls the unit. The slot of a record follows from the fill position and the
 reader's row and column, so the store needs no tags. The units keep the write
-order exact. In a spilling picture ``ids_mbp`` writes an empty entry into the
-entropy context store for each pair that no slice covered, at the next slice
-start, and for each pair left after the last slice, before the picture end
-passes. Each empty entry waits for the record above it, because its write
-releases that record's slot. ``ids_dbf_store`` compares full column numbers
+order exact. ``ids_mbp`` writes an empty entry into the entropy context store
+for each pair that no slice covered, at the next slice start, and for each
+pair left after the last slice, before the picture end passes (section 4.5).
+Each empty entry waits for the record above it, because its write releases
+that record's slot. ``ids_dbf_store`` compares full column numbers
 for its same-column bypass. A slice that starts at or before a decoded
 macroblock is dropped by both entropy decoders, which send its start but none
 of its macroblocks. ``ids_mbp`` keeps the store's write position at such a

@@ -154,16 +154,16 @@ module ids_mbp_nbctx
   assign past_end = ((MB_Y_W + 1)'(pos_y) >= pair_rows);
   assign spill_mode = SMALL && (width > (MB_X_W + 1)'(line_store_mbs(SMALL)));
 
-  // Pairs concealed after the last slice's error are filled in before the
-  // picture end passes, or the spill engine would wait for their records.
-  assign tail_fill = spill_mode && (behind || !past_end) && (syn.kind == SYN_PIC_END);
+  // Pairs concealed after the last slice are filled in before the picture
+  // end passes, or the spill engine would wait for their records.
+  assign tail_fill = (behind || !past_end) && (syn.kind == SYN_PIC_END);
 
   assign syn.ready = (state == ST_IDLE) &&
       ((syn.kind == SYN_SLICE_START) || (tok_ready && line_wr_ready && !tail_fill));
 
-  // Pairs that no slice covered take an empty store entry, so the store sees
-  // every column of a row in order. Each waits for the record above, because
-  // its write releases that record's window slot.
+  // Pairs that no slice covered take an empty store entry in every picture,
+  // so the store sees every column of a row in order. Each waits for the
+  // record above, because its write releases that record's window slot.
   assign gap_wr = (((state == ST_GAP) && (pos_pair != first_pair)) || (state == ST_TAIL)) &&
       !past_end && line_wr_ready && line_rd_ready;
   assign pos_step = (syn_mb && (!mbaff || mb_bottom)) || gap_wr;
@@ -240,13 +240,12 @@ module ids_mbp_nbctx
           if (div_step == 1) state <= ST_POS;
         end
 
-        // Gap entries only keep the spill order, and a slice that starts
-        // past the picture takes none. A slice behind the position is
-        // dropped, so its macroblocks are served from their own position
-        // but never written, and the store position comes back at the next
-        // slice or the picture end.
+        // A slice that starts past the picture takes no gap entries. A
+        // slice behind the position is dropped, so its macroblocks are
+        // served from their own position, and the store position comes back
+        // at the next slice or the picture end.
         ST_POS: begin
-          if (spill_mode && (pos_pair < first_pair) && !past_end) begin
+          if ((pos_pair < first_pair) && !past_end) begin
             state <= ST_GAP;
           end else begin
             if (first_pair < pos_pair) begin

@@ -656,7 +656,10 @@ maps the co-located reference to the field that the co-located block used, or,
 over a frame pair, to the field of its own parity. Spatial direct compares the
 stored vertical vector unscaled for colZeroFlag. Weighting in ``ids_mci``
 follows the same rules: implicit weights use field POCs for field
-macroblocks, and explicit weights are indexed by refIdx >> 1.
+macroblocks, and explicit weights are indexed by refIdx >> 1. Both units take
+tx, the clipping of tb and td and the rounding of DistScaleFactor from one
+definition in ``ids_pkg``. tx is a constant table of the 256 clipped values of
+td, so neither unit divides.
 
 6.5 Write-back
 --------------

@@ -289,3 +289,20 @@ module ids_mbp_tb
   );
 
 endmodule
+
+// Line store order and ready checks on both stores of ids_mbp
+bind ids_line_store ids_line_store_chk #(
+    .SMALL(SMALL)
+) u_line_store_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .pic_start(pic_start),
+    .width    (width),
+    .wr_en    (wr_en),
+    .wr_col   (wr_col),
+    .wr_ready (wr_ready),
+    .rd_en    (rd_en),
+    .rd_ready (rd_ready),
+    .put_valid(spill.put_valid),
+    .put_recs (spill.put_recs)
+);

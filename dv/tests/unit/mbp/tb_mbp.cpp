@@ -465,12 +465,26 @@ struct PicPlan {
   // ends there; it must be dropped
   int stray_valid = 0;
   MbSyn stray;
+  // Units (pairs in MBAFF) no slice covers, before a slice and after the last
+  int gap_units = 0;
+  int tail_units = 0;
 };
 
 std::mt19937 rng;
 
 int rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 bool chance(int percent) { return rnd(0, 99) < percent; }
+
+// Damage rates of the random pictures. +damage raises them, so that every
+// picture meets uncovered pairs, slices closed by an error, dropped slices and
+// pairs left after the last slice.
+struct Damage {
+  int gap = 10;
+  int lead = 0;
+  int error = 15;
+  int drop = 8;
+  int tail = 0;
+} damage;
 
 int rand_mvd() {
   if (chance(10)) return rnd(-2048, 2047);
@@ -1205,8 +1219,12 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
   expect("slice markers", pic, -1, (long)want_markers, (long)markers.size());
   for (size_t j = 0; j < markers.size() && j < want_markers; j++) {
     checks++;
-    int bank = plan.slices.empty() ? 0 : plan.slices[std::min(j, plan.slices.size() - 1)].hdr.bank;
-    expect("marker bank", pic, (long)j, bank, markers[j].bank);
+    // A picture without a slice has no bank in use, so its one marker may
+    // carry either bank
+    if (!plan.slices.empty()) {
+      int bank = plan.slices[std::min(j, plan.slices.size() - 1)].hdr.bank;
+      expect("marker bank", pic, (long)j, bank, markers[j].bank);
+    }
     expect("marker pic_last", pic, (long)j, j + 1 == want_markers, markers[j].pic_last);
   }
   if (!refp.empty() && !is_marker(refp.back())) fail("picture ends without a marker", pic, -1, 0, 0);
@@ -1297,7 +1315,12 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
   std::vector<int> pair_field(pic_mbs / unit + 1, 0);
   while (addr < pic_mbs) {
     // Occasional gap that no slice covers
-    if (chance(10) && addr > 0) addr += unit * rnd(1, 3);
+    if (chance(addr > 0 ? damage.gap : damage.lead)) {
+      int skip = unit * rnd(1, 3);
+      if (addr + skip >= pic_mbs) plan.tail_units += (pic_mbs - addr) / unit;
+      else plan.gap_units += skip / unit;
+      addr += skip;
+    }
     if (addr >= pic_mbs) break;
     SlicePlan sp;
     SliceHdr &h = sp.hdr;
@@ -1330,6 +1353,13 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
     int count = rnd(1, std::max(1, pic_mbs / 2)) * unit;
     if (chance(30)) count = pic_mbs;
     count = std::min(count, pic_mbs - addr);
+    // Pairs after the last slice that no slice covers
+    bool tail = addr + count == pic_mbs && count > unit && damage.tail > 0 && chance(damage.tail);
+    if (tail) {
+      int left = rnd(1, std::min(3, count / unit - 1));
+      count -= unit * left;
+      plan.tail_units += left;
+    }
     if (!mbaff) {
       for (int k = 0; k < count; k++)
         sp.mbs.push_back(make_mb(addr + k, h.slice_type, h.num_ref_idx_l0_minus1 + 1,
@@ -1357,7 +1387,7 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
       }
     }
     // Error part way: the rest of the slice is never sent
-    if (count > 1 && chance(15)) {
+    if (count > 1 && chance(damage.error)) {
       int keep = rnd(0, count - 1);
       sp.mbs.resize(keep);
       sp.end_err = 1;
@@ -1366,7 +1396,7 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
     addr += count;
     plan.stray_valid = addr == pic_mbs && !sp.end_err && chance(40);
     // A slice that repeats earlier addresses is dropped
-    if (chance(8) && addr > 1) {
+    if (chance(damage.drop) && addr > 1) {
       SlicePlan dp;
       dp.hdr = h;
       dp.hdr.slice_num = slice_num;
@@ -1381,6 +1411,7 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
       plan.slices.push_back(dp);
       plan.stray_valid = 0;
     }
+    if (tail) break;
   }
   if (plan.stray_valid) plan.stray = make_mb(pic_mbs, plan.slices.back().hdr.slice_type, 1, 1, true);
   (void)cur_poc;
@@ -1726,12 +1757,15 @@ int main(int argc, char **argv) {
   int max_width = 12;
   int mbaff_percent = 0;
   int reset_percent = 0;
+  int min_width = 1;
   for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+seed=", 6)) seed = atoi(argv[i] + 6);
     if (!strncmp(argv[i], "+pictures=", 10)) pictures = atoi(argv[i] + 10);
     if (!strncmp(argv[i], "+max_width=", 11)) max_width = atoi(argv[i] + 11);
     if (!strncmp(argv[i], "+mbaff=", 7)) mbaff_percent = atoi(argv[i] + 7);
     if (!strncmp(argv[i], "+reset=", 7)) reset_percent = atoi(argv[i] + 7);
+    if (!strncmp(argv[i], "+min_width=", 11)) min_width = atoi(argv[i] + 11);
+    if (!strcmp(argv[i], "+damage")) damage = {50, 30, 50, 30, 50};
   }
   rng.seed(seed);
   Bench bench(false);
@@ -1762,11 +1796,12 @@ int main(int argc, char **argv) {
   for (int i = 0; i < kNumSlots; i++) slots[i].poc = 2 * i;
   int passed = 0;
   int resets = 0;
+  long gap_units = 0, tail_units = 0, end_errors = 0;
   int width = 1, height = 1, mbaff = 0;
   for (int p = 0; p < pictures; p++) {
     // Motion records are per picture size, so a size change forgets them
     if (p % 8 == 0) {
-      width = rnd(1, max_width);
+      width = rnd(std::min(min_width, max_width), max_width);
       mbaff = chance(mbaff_percent);
       height = mbaff ? 2 * rnd(1, 4) : rnd(1, 6);
       for (int i = 0; i < kNumSlots; i++) slots[i].has_motion = 0;
@@ -1784,6 +1819,9 @@ int main(int argc, char **argv) {
     }
     slots[cur].has_motion = 1;
     slots[cur].poc = 2 * p + 20;
+    gap_units += plan.gap_units;
+    tail_units += plan.tail_units;
+    for (const SlicePlan &sp : plan.slices) end_errors += sp.end_err;
     printf("picture %2d: %2dx%d%s type %c slices %2zu: %s\n", p, width, height, mbaff ? " MBAFF" : "",
            "PBI"[plan.type], plan.slices.size(), ok ? "ok" : "FAIL");
     if (ok) passed++;
@@ -1798,6 +1836,13 @@ int main(int argc, char **argv) {
          m.count_vscale[0], m.count_vscale[2], m.count_vscale[1]);
   printf("concealed %ld, dropped slices %ld, records past the picture end %ld\n", m.count_conceal,
          m.count_dropped, bench.strays);
+  printf("uncovered %s: before a slice %ld, after the last slice %ld; slices closed by an error %ld\n",
+         mbaff_percent ? "units" : "macroblocks", gap_units, tail_units, end_errors);
+  // A damage run that met none of the cases it is aimed at has tested nothing
+  if (damage.tail > 0 && (gap_units == 0 || tail_units == 0 || end_errors == 0 || m.count_dropped == 0)) {
+    printf("damage run without every case of damage\n");
+    bench.errors++;
+  }
   for (int t = 0; t < 3; t++)
     if (bench.perf_mbs[t])
       printf("%c pictures: %ld macroblocks, %.1f cycles per macroblock\n", "PBI"[t], bench.perf_mbs[t],

@@ -10,7 +10,8 @@ MBP_SRC   := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv rtl/if/ids_
              rtl/if/ids_spill_if.sv rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv \
              rtl/common/ids_line_store.sv \
              $(shell cat rtl/mbp/mbp.f) dv/checkers/ids_rd_if_chk.sv dv/checkers/ids_wr_if_chk.sv \
-             dv/checkers/ids_mbp_chk.sv dv/checkers/ids_mbp_bind.sv $(MBP_DIR)/ids_spill_model.sv \
+             dv/checkers/ids_mbp_chk.sv dv/checkers/ids_mbp_bind.sv dv/checkers/ids_line_store_chk.sv \
+             $(MBP_DIR)/ids_spill_model.sv \
              $(MBP_DIR)/ids_mbp_tb.sv
 MBP_CPP   := $(MBP_DIR)/tb_mbp.cpp $(MBP_DIR)/mbp_model.cpp
 
@@ -29,6 +30,9 @@ test-mbp: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/small/Vids_mbp_tb
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=2 +pictures=60 +max_width=6 +reset=15
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=4 +pictures=48 +max_width=20 +mbaff=100
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=3 +pictures=48 +max_width=16 +mbaff=30 +reset=10
+	$(MBP_BUILD)/small/Vids_mbp_tb +seed=7 +pictures=48 +max_width=16 +mbaff=30 +damage
+	$(MBP_BUILD)/small/Vids_mbp_tb +seed=8 +pictures=24 +min_width=17 +max_width=24 +mbaff=30 +damage
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=9 +pictures=48 +max_width=24 +mbaff=30 +damage
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/trace_large all
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_BUILD)/trace_small narrow
 

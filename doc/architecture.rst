@@ -212,7 +212,8 @@ applies the next slice's parameters to the current slice's macroblocks.
 ``ids_mci`` cannot see a slice that holds no inter macroblock, so ``ids_mbp``
 sends a marker record without prediction on both partition streams when it
 releases a bank, after every partition of that slice. The last marker of a
-picture carries ``pic_last``.
+picture carries ``pic_last``. A picture in which no slice started gets that
+marker alone, and its bank field is left undefined, because no bank is live.
 
 4.3 Commit of a macroblock
 --------------------------

@@ -240,10 +240,11 @@ module ids_mbp_nbctx
           if (div_step == 1) state <= ST_POS;
         end
 
-        // A slice that starts past the picture takes no gap entries. A
-        // slice behind the position is dropped, so its macroblocks are
-        // served from their own position, and the store position comes back
-        // at the next slice or the picture end.
+        // Gap entries stop at the picture end, so a slice that starts past
+        // the picture fills only the rest of it. A slice behind the
+        // position is dropped, so its macroblocks are served from their own
+        // position, and the store position comes back at the next slice or
+        // the picture end.
         ST_POS: begin
           if ((pos_pair < first_pair) && !past_end) begin
             state <= ST_GAP;

@@ -240,7 +240,9 @@ the CAVLC residual pipeline, the co-located staging rule in ``ids_mbp``, the
 slice-drop rule of both entropy decoders and the bad-input rules of the
 Interface Specification, section 10. Their findings are listed below. Each
 failing case names the test that shows it, the picture in decode order and
-what was expected against what was seen.
+what was expected against what was seen. Row L5 records a later change of
+the gap-entry rule of the entropy context store, whose failing case came from
+a unit test run. That change has not had a separate review.
 
 .. list-table::
    :header-rows: 1
@@ -323,3 +325,23 @@ what was expected against what was seen.
      - ``dmg-retry-cabac``, with ``dmg-retry-cavlc`` and ``dmg-retry-mbaff``
        running the same damage under CAVLC
      - run, ``dmg-retry-cabac`` and ``dmg-cabac-flip`` pass
+   * - L5
+     - The entropy context store of ``ids_mbp`` took empty entries for
+       uncovered pairs and for pairs after the last slice only in spilling
+       pictures of the small build, so narrow pictures and the large build
+       ran a second rule that no spilling test exercised. On an earlier
+       revision, with the entries enabled in narrow pictures as well, the
+       small ``test-mbp`` run (seeds 3 and 7) stopped in a damaged picture
+       with every macroblock out and one partition marker missing. The
+       stall does not recur on this revision and its cause was not found.
+     - medium
+     - One rule for every width in both builds: every uncovered pair and
+       every pair after the last slice takes an empty entry, written while
+       the slice start or the picture end is held. The Architecture
+       document, section 4.5, gives the argument that the entries cannot
+       hold back a slice start, the picture end or a marker.
+     - ``test-mbp`` damage runs (seed 7 on narrow and seed 8 on spilling
+       pictures of the small build, seed 9 on the large build), with the
+       ``dmg-*``, ``trunc-*``, ``spill-err-*``, ``sg-*`` and ``mbaff*`` rows
+       of both builds
+     - run, all pass

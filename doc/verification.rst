@@ -1159,15 +1159,35 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - Gap entries in narrow pictures
+   * - Gap entries and the damaged-picture stall
      - The empty entries that ``ids_mbp`` writes into the entropy context
-       store for pairs no slice covered, and for pairs concealed after the
-       last slice of a picture, are written only in spilling pictures.
-       Enabled in narrow pictures as well, on a revision whose motion store
-       read its window one cycle later, they made the small ``test-mbp`` run
+       store for pairs no slice covered, and for pairs after the last slice
+       of a picture, are written in every picture of both builds. On an
+       earlier revision, whose motion store read its window one cycle later,
+       enabling them in narrow pictures made the small ``test-mbp`` run
        (seeds 3 and 7) stop making progress in a damaged picture, with every
-       macroblock out and one partition marker missing. The cause was not
-       found.
+       macroblock out and one partition marker missing. The stall does not
+       recur on this revision. The ``test-mbp`` runs pass, among them three
+       aimed at damaged pictures (``+damage``, narrow and spilling pictures
+       of the small build and the large build), and so do further seeds of
+       the unit test: 200 of the small build run with ``+max_width=16
+       +mbaff=30 +reset=10`` (two fail on the vector range, see below), 150
+       of the large build with ``+max_width=20 +mbaff=40 +reset=10``, 80
+       damage seeds on narrow and 30 on spilling pictures of the small build
+       and 40 on the large build. The top-level rows of the Design Review
+       Findings, section 4, row L5, pass too. The cause was not found. The
+       Architecture document, section 4.5, gives the argument that the
+       entries cannot hold back a slice marker.
+   * - Vectors past 16 bits in the ``ids_mbp`` unit test
+     - The random pictures of ``test-mbp`` draw motion vector differences up
+       to 2048 in size and do not keep the vectors inside the standard's
+       range. Temporal direct scaling and the MBAFF frame and field
+       conversions can then take a vector past 16 bits, where the model keeps
+       the wider value and the block wraps it, and the comparison fails. The
+       small build run with ``+max_width=16 +mbaff=30 +reset=10`` meets this
+       at seeds 69, 98 and 114 (seed 114 on the revision before the present
+       gap-entry rule). Conforming streams never carry such vectors, and the
+       fixed seeds of ``test-mbp`` do not meet it.
    * - Error responses in damaged pictures
      - The injected spill errors of ``spill-err-*`` leave the frames from
        the first damaged row open (section 3.1), and the rows draw their

@@ -150,14 +150,21 @@ module ids_cabac_ctl
   // ==========================================================================
   // First macroblock address after the last one decoded in the picture
   // ==========================================================================
+  // A slice that is taken moves the position to its first macroblock even
+  // if it fails there, because ids_mbp conceals up to that address. A later
+  // slice that starts below it is then dropped here as it is in ids_mbp.
+  logic behind;
+  logic take_start;
+  assign behind = {1'b0, bits.hdr.first_mb} < pic_next_q;
+  assign take_start = (state_q == C_IDLE) && bits.start && !behind &&
+      ({1'b0, bits.hdr.first_mb} < pic_mbs_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n || pic.start) pic_next_q <= '0;
+    else if (take_start) pic_next_q <= {1'b0, bits.hdr.first_mb};
     else if (syn.valid && syn.ready && (syn.kind == SYN_MB))
       pic_next_q <= (MB_ADDR_W + 1)'(syn.mb.mb_addr) + 1'b1;
   end
-
-  logic behind;
-  assign behind = {1'b0, bits.hdr.first_mb} < pic_next_q;
 
   // ==========================================================================
   // Bit window: own reads and the truncation check

@@ -342,9 +342,16 @@ module ids_cavlc_slice
   // ==========================================================================
   // Address after the last macroblock record of the picture
   // ==========================================================================
+  // A slice that is taken moves the position to its first macroblock even
+  // if it fails there, because ids_mbp conceals up to that address. A later
+  // slice that starts below it is then dropped here as it is in ids_mbp.
+  logic take_start;
+  assign take_start = (state_q == S_LOOP) && in_picture && (curr_q >= pic_next_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) pic_next_q <= '0;
     else if (pic_start) pic_next_q <= '0;
+    else if (take_start) pic_next_q <= curr_q;
     else if (rec_fire) pic_next_q <= (MB_ADDR_W + 1)'(rec_addr) + 1'b1;
   end
 

@@ -535,8 +535,8 @@ entropy context store for each pair that no slice covered, at the next slice
 start, and for each pair left after the last slice, before the picture end
 passes. Each empty entry waits for the record above it, because its write
 releases that record's slot. ``ids_dbf_store`` compares full column numbers
-for its same-column bypass. A slice that starts at or before a decoded
-macroblock is dropped by both entropy decoders, which send its start but none
+for its same-column bypass. A slice that starts below the decoding position
+(Interface Specification, section 10.2) is dropped by both entropy decoders, which send its start but none
 of its macroblocks. ``ids_mbp`` keeps the store's write position at such a
 start and serves any request of the slice from the slice's own position.
 
@@ -795,8 +795,12 @@ the byte of the stop bit. cabac_zero_words and trailing zero bytes after the sto
 bit are legal and ignored. In each error case the slice is closed and flagged, and
 ``ids_mbp`` conceals its remaining macroblocks up to the next slice's first
 macroblock or the end of the picture. Macroblocks that no slice covered are
-concealed the same way. A slice whose first macroblock is not beyond the last
-decoded one is dropped and flagged. The entropy decoder does not parse such a
+concealed the same way. A slice whose first macroblock lies below the decoding
+position is dropped and flagged. The position is the first macroblock of the
+last slice taken or the macroblock after the last one decoded, whichever is
+later. Each entropy decoder moves it to the first macroblock of every slice it
+takes, even one that then fails there, because ``ids_mbp`` conceals from that
+address on and would drop a later slice that starts below it. The entropy decoder does not parse such a
 slice, because residual slots committed for macroblocks that ``ids_mbp`` discards
 would never be read and would fill the residual buffer. Both entropy decoders
 implement this rule. They send the slice-start record alone, and ``ids_mbp`` drops

@@ -794,7 +794,7 @@ Class  Name         Event
 5      AXI          SLVERR or DECERR response, one event per burst
 6      REJECT       picture rejected by its set-up checks
 7      REF_MISSING  an active reference list entry held no picture
-8      SLICE_DROP   slice dropped, its first macroblock not beyond the last decoded
+8      SLICE_DROP   slice dropped, its first macroblock below the decoding position
 9      UNSUPPORTED  field picture, slice groups or other unsupported syntax
 =====  ===========  ==========================================================
 
@@ -824,9 +824,15 @@ when the stop bit has been read or lies in the byte that holds the next unread
 bit, because encoders may pad the final code word up to that byte. Anywhere else
 it is flagged as CABAC_TERM and its macroblock is concealed.
 
-A slice whose first_mb_in_slice is not beyond the last decoded macroblock, or
-lies outside the picture, is dropped and flagged as SLICE_DROP. A repeated slice
-is dropped this way. Macroblocks that no slice covers, because a slice was lost
+The decoding position of a picture is the first macroblock of the last slice
+taken, or the macroblock after the last one decoded, whichever is later. It
+starts at 0 and counts macroblocks, so in an MBAFF picture first_mb_in_slice
+counts twice. A slice whose first macroblock lies below the decoding position,
+or outside the picture, is dropped and flagged as SLICE_DROP. A slice that
+starts exactly at the decoding position is taken. A repeated slice is dropped
+this way once its predecessor has decoded a macroblock. A slice taken and closed
+in its first macroblock still moves the position, because its macroblocks up to
+the next slice are concealed, so a later slice that starts below it is dropped. Macroblocks that no slice covers, because a slice was lost
 or dropped, are concealed and flagged as MB_COUNT.
 
 A concealed macroblock copies the co-located pixels of the nearest reference

@@ -154,7 +154,7 @@ Bit      Name               Cause
                             later bit, or data ran past the end of the NAL unit.
 0x004    mb_overrun         Macroblock count ran past the end of the picture.
 0x008    cabac_end          end_of_slice_flag equal to 1 before the byte of the stop bit.
-0x010    slice_order        first_mb_in_slice not above the last decoded macroblock.
+0x010    slice_order        first_mb_in_slice not above the last macroblock decoded or concealed.
 0x020    range              A coefficient or transform value was saturated.
 0x040    missing_ref        A reference list entry held no picture.
 0x080    uncovered          Macroblocks that no slice covered were concealed.
@@ -199,8 +199,8 @@ In an MBAFF frame a concealed bottom macroblock keeps the field flag of a
 decoded top macroblock, and a pair concealed as a whole is a frame pair. A
 concealed field macroblock copies its own rows.
 
-A slice whose first_mb_in_slice is not above the last decoded macroblock, or
-lies outside the picture, is dropped and flagged as slice_order. A reference list entry inside the active list that holds no picture
+A slice whose first macroblock is not above the last macroblock decoded or
+concealed, or lies outside the picture, is dropped and flagged as slice_order. A reference list entry inside the active list that holds no picture
 is filled with the concealment reference. A P or B slice without any reference
 picture is closed at its first macroblock. Coefficients after scaling and all
 intermediate values of the inverse transforms are saturated to the range

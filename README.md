@@ -66,7 +66,7 @@ says otherwise.
   intra prediction and motion prediction, spatial and temporal direct with
   frame and field co-located pairs, field weights, constrained intra beside
   mixed pairs, and write-back of interleaved field rows.
-- Slices that start at or before a decoded macroblock are dropped by both
+- Slices that start below the decoding position are dropped by both
   entropy decoders; damaged slices are closed, flagged and concealed.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.

@@ -11,6 +11,17 @@ YOSYS      ?= yosys
 RTL_F      := rtl/ids.f
 BUILDS     := large small
 
+# Compiler cache for the Verilator C++ builds, when ccache is installed.
+# Paths under the repository are hashed relative to it, so the builds of the
+# mutant copies hit the entries of the test run.
+CCACHE := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE         ?= $(CCACHE)
+export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR   ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+
 .PHONY: all lint lint-verilator lint-slang test elab clean
 
 all: lint test elab

@@ -13,14 +13,14 @@ SG_MODEL_OBJS     := $(patsubst dv/model/%.cpp,$(SG_BUILD)/model/obj/%.o,$(wildc
 # ----------------------------------------------------------------------------
 $(SG_BUILD)/obj/%.o: $(SG_DIR)/%.cpp $(wildcard $(SG_DIR)/*.h)
 	@mkdir -p $(@D)
-	g++ $(SG_CXXFLAGS) -c -o $@ $<
+	$(OBJCACHE) g++ $(SG_CXXFLAGS) -c -o $@ $<
 
 $(SG_BUILD)/ids_streamgen: $(SG_OBJS)
 	g++ -o $@ $^
 
 $(SG_BUILD)/model/obj/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
-	g++ -std=c++17 -O2 -Wall -c -o $@ $<
+	$(OBJCACHE) g++ -std=c++17 -O2 -Wall -c -o $@ $<
 
 $(SG_BUILD)/model/ids_model: $(SG_MODEL_OBJS)
 	g++ -o $@ $^

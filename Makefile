@@ -78,10 +78,13 @@ TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small streams-check test
 TEST_GROUPS = streams-check+test-top-all $(filter-out $(TEST_PAIRS),$(TEST_TARGETS)) \
               test-cavlc+test-itq test-cabac+test-cabac-small
 
-# Both harness builds come first, so that no two groups build them at once
+# Both harness builds come first, so that no two groups build them at once.
+# Every group leaves its coverage counts for make coverage.
 test:
+	@rm -rf $(COV_RUNS)
 	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness streamgen-tools
-	@bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_GROUPS)
+	@IDS_COV_DIR=$(abspath $(COV_RUNS)) \
+	  bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_GROUPS)
 
 clean:
 	rm -rf $(BUILD)

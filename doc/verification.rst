@@ -1385,18 +1385,21 @@ the ``ids_ref`` checker in simulation only.
 10. Code coverage
 =================
 
-``make coverage`` builds the tests with Verilator line and user coverage
-(``--coverage-line --coverage-user``) into ``build/coverage``, runs them, merges
-the counts with ``verilator_coverage`` and reports line and branch points per
-unit against 90 percent. A branch point is an arm of an ``if`` or ``case``.
-A point counts as hit when any instance in any run hit it. Points outside
-``rtl`` (checkers, testbenches, the coverage writer) are not counted. The
-coverage builds run with ``-Wno-fatal``, because the counters raise warnings
-that the normal builds do not have (UNOPTFLAT in ``ids_cavlc``, SIDEEFFECT in
-the ``ids_itq`` checkers). ``make lint`` checks the RTL without them.
+Every test build of ``make test`` carries Verilator's line and user coverage
+counters (``--coverage-line --coverage-user``), and each group of ``make
+test`` writes its counts to a folder of its own in ``build/coverage/runs``.
+``make coverage`` merges these counts with ``verilator_coverage`` and reports
+line and branch points per unit against 90 percent. It runs first any group
+that has no counts there, so the target also works alone, in a clean folder.
+A branch point is an arm of an ``if`` or ``case``. A point counts as hit when
+any instance in any run hit it. Points outside ``rtl`` (checkers,
+testbenches, the coverage writer) are not counted. The counters raise two
+warnings that builds without them do not have (UNOPTFLAT in ``ids_cavlc``,
+SIDEEFFECT in the ``ids_itq`` checkers), so the test builds waive these two.
+``make lint`` checks the RTL without the counters.
 
-The runs that feed the figures are listed below. They run side by side as in
-``make test``, two or three groups at a time (``TEST_PARALLEL``).
+The runs that feed the figures are listed below. They are the groups of
+``make test``, which run two or three at a time (``TEST_PARALLEL``).
 
 .. list-table::
    :header-rows: 1
@@ -1413,20 +1416,17 @@ The runs that feed the figures are listed below. They run side by side as in
        ``test-ref-large`` and ``test-ref-small``
    * - Project-written streams
      - ``streams-check``, which makes the streams of the ``sg-*`` rows (no RTL)
-   * - Top-level default set
-     - the 37 rows of the default set of ``dv/tests/top_tests.txt``
-   * - Further top-level rows
-     - the 26 rows of the full and later sets named in
-       ``dv/coverage/top_runs.txt``, each with what it adds (B pictures,
-       direct modes, weighting, MBAFF, I_PCM, long-term references, damaged
-       and illegal streams, 16 references, 4096 wide)
+   * - Top-level sets
+     - every row of the default, full and later sets of
+       ``dv/tests/top_tests.txt`` (``make test-top-all``)
 
-The reference model check (``model-check``) is not run, because it holds no
-RTL. The other 74 rows of the full set and 17 rows of the later set (the
-throughput rows among them) are not run, so ``make coverage`` does not
-measure them. The cover points
-of section 7 are summed over the top-level rows above, and all of them must
-be hit.
+The reference model check (``model-check``) holds no RTL and writes no
+counts. The cover points of section 7 are summed over the top-level rows,
+and all of them must be hit. A group that leaves no counts fails ``make
+coverage``. A binary that a make call of one of its own targets built (for
+example ``make test-ipr-large``) has no counters, and a later ``make test``
+reuses it while its sources are unchanged, so such a binary is removed
+first.
 
 ``dv/coverage/exclusions`` lists excluded RTL lines, one line each with its
 reason. The target fails when a test fails, when a coverage file or the cover

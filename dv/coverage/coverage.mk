@@ -6,31 +6,35 @@ COV_DIR     := $(BUILD)/coverage
 COV_RUNS    := $(COV_DIR)/runs
 COV_TARGET  ?= 90
 # The coverage counters add warnings of their own (UNOPTFLAT in ids_cavlc,
-# SIDEEFFECT in the ids_itq checkers), which stop the unit builds that run
-# without -Wno-fatal. make lint checks the RTL without them.
-COV_FLAGS   := --coverage-line --coverage-user -Wno-fatal
+# SIDEEFFECT in the ids_itq checkers), which would stop the unit builds that
+# run without -Wno-fatal. make lint checks the RTL without the counters.
+COV_FLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT -Wno-SIDEEFFECT
 COV_SOURCES := $(abspath dv/coverage/ids_cov_dump.sv dv/coverage/ids_cov_bind.sv \
                  dv/coverage/ids_cov_dump.cpp)
-COV_TOP     := $(shell awk '$$2 == "default" { print $$1 }' dv/tests/top_tests.txt) \
-               $(shell grep -vE '^(\#|$$)' dv/coverage/top_runs.txt | cut -d' ' -f1)
-COV_GROUPS  := streams-check+coverage-top \
-               $(filter-out streams-check+test-top-all model-check,$(TEST_GROUPS))
-COV_TOP_LOG := $(COV_DIR)/build/test/streams-check+coverage-top.log
+COV_GROUPS  := $(filter-out model-check,$(TEST_GROUPS))
+COV_TOP_LOG := $(BUILD)/test/$(filter %test-top-all,$(TEST_GROUPS)).log
 
-.PHONY: coverage coverage-runs coverage-top
+# Every test build counts coverage, so that make test leaves the counts of
+# each group in COV_RUNS and make coverage only merges them.
+$(TEST_TARGETS) harness: VERILATOR += $(COV_FLAGS) $(COV_SOURCES)
 
-# Every unit test and the top-level default set with the rows of
-# top_runs.txt, built with coverage into their own folder. A failing test,
-# a missing cover point or a unit below target that is not a known issue
-# fails.
+.PHONY: coverage
+
+# Groups of make test without counts in COV_RUNS run first, so the target
+# also works alone. A failing test, a group without counts, a missing cover
+# point or a unit below target that is not a known issue fails.
 coverage:
-	@rm -rf $(COV_RUNS) && mkdir -p $(COV_RUNS)
-	@start=$$(date +%s); rc=0; \
-	IDS_COV_DIR=$(abspath $(COV_RUNS)) $(MAKE) --no-print-directory BUILD=$(COV_DIR)/build \
-	  JOBS=$(JOBS) VERILATOR="$(VERILATOR) $(COV_FLAGS) $(COV_SOURCES)" coverage-runs || rc=1; \
-	echo "coverage: tests ran for $$(( $$(date +%s) - start )) s"; \
-	ls $(COV_RUNS)/*.dat >/dev/null 2>&1 || { echo "coverage: no coverage data written"; exit 1; }; \
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_RUNS)/*.dat || exit 1; \
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness streamgen-tools
+	@rc=0; \
+	IDS_COV_DIR=$(abspath $(COV_RUNS)) bash dv/tests/run_targets.sh --missing $(BUILD) \
+	  $(TEST_PARALLEL) $(JOBS) $(COV_GROUPS) || rc=1; \
+	for group in $(COV_GROUPS); do \
+	  ls $(COV_RUNS)/$$group/*.dat >/dev/null 2>&1 || { echo "coverage: no counts from $$group"; rc=1; }; \
+	done; \
+	files=$$(ls $(COV_RUNS)/*/*.dat 2>/dev/null | wc -l); \
+	echo "coverage: merging $$files files"; \
+	[ $$files -gt 0 ] || { echo "coverage: no coverage data written"; exit 1; }; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_RUNS)/*/*.dat || exit 1; \
 	python3 dv/coverage/cov_report.py $(COV_DIR)/merged.dat dv/coverage/exclusions \
 	  dv/tests/known_issues.txt $(COV_TARGET) | tee $(COV_DIR)/report.txt; \
 	[ $${PIPESTATUS[0]} = 0 ] || rc=1; \
@@ -39,14 +43,3 @@ coverage:
 	grep -q '^cover points not hit' $(COV_TOP_LOG) && rc=1; \
 	[ -n "$$points" ] || rc=1; \
 	[ $$rc = 0 ] && echo "coverage: PASS" || { echo "coverage: FAIL"; exit 1; }
-
-# The stream generator's tools come first, because several groups use them
-coverage-runs:
-	@$(MAKE) --no-print-directory -j$(JOBS) BUILD=$(BUILD) JOBS=$(JOBS) streamgen-tools
-	@bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(COV_GROUPS)
-
-# Both harness builds at once, while the other groups run
-coverage-top:
-	@$(MAKE) --no-print-directory -j2 BUILD=$(BUILD) JOBS=$(JOBS) harness
-	dv/tests/run_top.sh --set default,full,later --only $$(echo $(COV_TOP) | tr ' ' ',') \
-	  --build $(HARNESS_DIR) --jobs $(JOBS)

@@ -13,7 +13,7 @@ HARNESS_OPT     ?= -O1
 define harness_build
 $(HARNESS_DIR)/$(1)/Vids_top: $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL)
 	@mkdir -p $(HARNESS_DIR)/$(1)
-	$(VERILATOR) --cc --exe --build --assert -O2 --build-jobs $(JOBS) \
+	$$(VERILATOR) --cc --exe --build --assert -O2 --build-jobs $(JOBS) \
 	  -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module ids_top -GSMALL=$(2) -f $(RTL_F) $(if $(HARNESS_CHECKS),-f $(HARNESS_CHECKS)) \
 	  --Mdir $(HARNESS_DIR)/$(1) \

@@ -23,7 +23,7 @@ test-cabac-engine:
 # ----------------------------------------------------------------------------
 CABAC_DIR      := $(BUILD)/unit/cabac
 CABAC_STREAMS  := $(CABAC_DIR)/streams
-CABAC_MODEL    := $(CABAC_DIR)/model/ids_model
+CABAC_MODEL    := $(BUILD)/streamgen/model/ids_model
 CABAC_TB_F     := dv/tests/unit/cabac/cabac_tb.f
 CABAC_CHK      := dv/checkers/ids_cabac_engine_chk.sv dv/checkers/ids_cabac_chk.sv \
                   dv/checkers/ids_cabac_bind.sv
@@ -117,10 +117,6 @@ $(CABAC_DIR)/obj/Vids_cabac_tb: $(CABAC_TB_SRCS) $(wildcard dv/model/*.cpp dv/mo
 $(CABAC_DIR)/small/Vids_cabac_tb: $(CABAC_TB_SRCS) $(wildcard dv/model/*.cpp dv/model/*.h)
 	@mkdir -p $(CABAC_DIR)/small
 	$(CABAC_VERILATE) -GSMALL=1 --Mdir $(CABAC_DIR)/small -o Vids_cabac_tb >/dev/null
-
-$(CABAC_MODEL): $(wildcard dv/model/*.cpp dv/model/*.h)
-	@mkdir -p $(dir $@)
-	g++ -std=c++17 -O2 -o $@ $(wildcard dv/model/*.cpp)
 
 # Streams are encoded at test time from lavfi sources
 $(CABAC_STREAMS)/done: $(CABAC_MODEL) dv/tests/unit/cabac/cabac_damage.py dv/tests/unit/cabac/unit.mk

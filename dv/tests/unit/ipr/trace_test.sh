@@ -2,16 +2,16 @@
 # ============================================================================
 # trace_test.sh : ids_ipr against reference model traces of x264 streams
 # ============================================================================
-# Usage: trace_test.sh TB_BINARY WORK_DIR [+small]
+# Usage: trace_test.sh TB_BINARY MODEL WORK_DIR [+small]
 set -u
 tb=$1
-work=$2
-build_arg=${3:-}
-root=$(cd "$(dirname "$0")/../../../.." && pwd)
+model=$2
+work=$3
+build_arg=${4:-}
 mkdir -p "$work"
-command -v ffmpeg >/dev/null || { echo "trace_test: ffmpeg not found"; exit 1; }
-srcs=$(ls "$root"/dv/model/*.cpp | grep -v ids_streamgen)
-g++ -std=c++17 -O2 -o "$work/ids_model" $srcs || { echo "trace_test: model build failed"; exit 1; }
+for tool in ffmpeg "$model"; do
+  command -v "$tool" >/dev/null || { echo "trace_test: $tool not found"; exit 1; }
+done
 
 # name | lavfi source | width x height in macroblocks | frames | constrained intra | x264 options
 # The interlaced sources weave two pictures of a 50 Hz source into one frame,
@@ -41,7 +41,7 @@ for c in "${cases[@]}"; do
   h=${size#*x}
   # shellcheck disable=SC2086
   if ! ffmpeg -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$s.264" ||
-     ! "$work/ids_model" --trace "$s.trace" "$s.264" "$s.yuv" 2> "$s.model.log"; then
+     ! "$model" --trace "$s.trace" "$s.264" "$s.yuv" 2> "$s.model.log"; then
     echo "FAIL $name (stream or trace)"
     fail=$((fail + 1))
     continue

@@ -9,14 +9,15 @@ IPR_SOURCES := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_mbinfo_if.sv \
                rtl/common/ids_line_store.sv \
                $(shell cat rtl/ipr/ipr.f) dv/checkers/ids_ipr_chk.sv \
                $(IPR_TB_DIR)/tb_ipr.sv
+IPR_MODEL   := $(BUILD)/streamgen/model/ids_model
 
 .PHONY: test-ipr test-ipr-large test-ipr-small
 
 test-ipr: test-ipr-large test-ipr-small
 
-test-ipr-large test-ipr-small: test-ipr-%: $(BUILD)/unit/ipr_%/Vtb_ipr
+test-ipr-large test-ipr-small: test-ipr-%: $(BUILD)/unit/ipr_%/Vtb_ipr $(IPR_MODEL)
 	$(BUILD)/unit/ipr_$*/Vtb_ipr $(if $(filter small,$*),+small)
-	bash $(IPR_TB_DIR)/trace_test.sh $(BUILD)/unit/ipr_$*/Vtb_ipr $(BUILD)/unit/ipr_trace_$* \
+	bash $(IPR_TB_DIR)/trace_test.sh $(BUILD)/unit/ipr_$*/Vtb_ipr $(IPR_MODEL) $(BUILD)/unit/ipr_trace_$* \
 	  $(if $(filter small,$*),+small)
 
 $(BUILD)/unit/ipr_%/Vtb_ipr: $(IPR_SOURCES) $(IPR_TB_DIR)/tb_ipr.cpp

@@ -17,13 +17,14 @@ mutants:
 	  dv/mutants/run.sh --units "$(MUTANT_UNITS)"
 	@awk -F'\t' ' \
 	  NR == FNR { if ($$1 ~ /^M/ && $$10 != "-" && $$10 != "") { waiver[$$1] = $$10; waivers++ } next } \
+	  { cpu += $$5 } \
 	  $$1 ~ /^base-/ { if ($$3 != "passed" && $$3 != "no-rows") { print $$1 ": unmutated test " $$3; broken++ } next } \
 	  $$3 == "killed" { passed++; next } \
 	  $$3 == "survived" && ($$1 in waiver) { waived++; print $$1 ": survived, waived (" waiver[$$1] ")"; next } \
 	  { failed++; print $$1 " (" $$2 "): " $$3 } \
 	  END { \
 	    if (waivers > 2) { print waivers " waivers in the table, at most 2 allowed"; broken++ } \
-	    printf "mutants: %d passed, %d failed, %d waived\n", passed, failed, waived; \
+	    printf "mutants: %d passed, %d failed, %d waived, %d processor seconds\n", passed, failed, waived, cpu; \
 	    exit (failed + broken > 0) \
 	  }' $(MUTANT_TABLE) $(MUTANT_RESULTS)
 

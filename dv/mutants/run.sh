@@ -10,9 +10,10 @@ OUT=$(realpath -m "${BUILD:-build}")/mutants
 TIMEOUT=${MUTANT_TIMEOUT:-600}
 PARALLEL=${MUTANT_PARALLEL:-3}
 
+# Result line: id, unit, verdict, wall and processor seconds, note
 report() {
   mkdir -p "$OUT/$1"
-  printf '%s\t%s\t%s\t%s\t%s\n' "$@" | tee "$OUT/$1/result"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$@" | tee "$OUT/$1/result"
 }
 
 # Jobs are mutant ids and base:UNIT, the unmutated copy of a unit's tests
@@ -23,14 +24,14 @@ run_one() {
     id=base-$unit
     test=$(awk -F'\t' -v u="$unit" '$1 ~ /^M/ && $2 == u { print $9 }' "$TABLE" | sort -u | tr '\n' ' ')
     if [[ -z ${test// /} ]]; then
-      report "$id" "$unit" no-rows 0s "no row of the table names this unit"
+      report "$id" "$unit" no-rows 0s 0s "no row of the table names this unit"
       return
     fi
   else
     IFS=$'\t' read -r id unit file line class operator old new test waiver \
       < <(awk -F'\t' -v id="$job" '$1 == id' "$TABLE")
     if [[ -z ${id:-} ]]; then
-      report "$job" - unknown 0s "not in the table"
+      report "$job" - unknown 0s 0s "not in the table"
       return
     fi
   fi
@@ -61,18 +62,18 @@ run_one() {
       print $at + 1;
     ' "$copy/$file" "$line" "$old" "$new")
     if [[ $? -ne 0 ]]; then
-      report "$id" "$unit" line-gone 0s "$file:$line"
+      report "$id" "$unit" line-gone 0s 0s "$file:$line"
       return
     fi
     [[ $at != "$line" ]] && note="moved to line $at"
   fi
 
   # Run the test on the copy, outside any calling make
-  local start rc result
-  start=$(date +%s)
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout "$TIMEOUT" \
-    make -C "$copy" BUILD="$copy/build" JOBS=1 $test >"$copy/log" 2>&1
+  local rc result times wall user system
+  times=$( { TIMEFORMAT='%0R %0U %0S'; time env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    timeout "$TIMEOUT" make -C "$copy" BUILD="$copy/build" JOBS=1 $test >"$copy/log" 2>&1; } 2>&1 )
   rc=$?
+  read -r wall user system <<< "$times"
 
   # A build error or a wall-clock time-out is no kill. Verilator reports a
   # compile error with a column number, an assertion at run time without one.
@@ -88,7 +89,7 @@ run_one() {
   else
     result=$([[ $id == M* ]] && echo killed || echo failed)
   fi
-  report "$id" "$unit" "$result" "$(($(date +%s) - start))s" "$note"
+  report "$id" "$unit" "$result" "${wall}s" "$((user + system))s" "$note"
 }
 export -f report run_one
 export TABLE OUT TIMEOUT
@@ -112,5 +113,5 @@ for job in $jobs; do
 done
 echo $jobs | xargs -n 1 -P "$PARALLEL" bash -c 'run_one "$1"' _
 for job in $jobs; do
-  cat "$OUT/${job/base:/base-}/result" 2>/dev/null || printf '%s\t-\tmissing\t0s\t\n' "$job"
+  cat "$OUT/${job/base:/base-}/result" 2>/dev/null || printf '%s\t-\tmissing\t0s\t0s\t\n' "$job"
 done | sort >"$OUT/results.tsv"

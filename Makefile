@@ -74,15 +74,15 @@ TEST_PARALLEL ?= 3
 # builds share their streams and model, and the top-level sets read the
 # streams that streams-check writes, so each group shares a build and runs in
 # one make call, in order.
-TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small streams-check test-top-all
-TEST_GROUPS = streams-check+test-top-all $(filter-out $(TEST_PAIRS),$(TEST_TARGETS)) \
+TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small streams-check test-top-cov test-top-rest
+TEST_GROUPS = streams-check+test-top-cov+test-top-rest $(filter-out $(TEST_PAIRS),$(TEST_TARGETS)) \
               test-cavlc+test-itq test-cabac+test-cabac-small
 
-# Both harness builds come first, so that no two groups build them at once.
+# The harness builds come first, so that no two groups build them at once.
 # Every group leaves its coverage counts for make coverage.
 test:
 	@rm -rf $(COV_RUNS)
-	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness streamgen-tools
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness harness-cov streamgen-tools
 	@IDS_COV_DIR=$(abspath $(COV_RUNS)) \
 	  bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_GROUPS)
 

@@ -1385,21 +1385,31 @@ the ``ids_ref`` checker in simulation only.
 10. Code coverage
 =================
 
-Every test build of ``make test`` carries Verilator's line and user coverage
-counters (``--coverage-line --coverage-user``), and each group of ``make
-test`` writes its counts to a folder of its own in ``build/coverage/runs``.
-``make coverage`` merges these counts with ``verilator_coverage`` and reports
-line and branch points per unit against 90 percent. It runs first any group
-that has no counts there, so the target also works alone, in a clean folder.
-A branch point is an arm of an ``if`` or ``case``. A point counts as hit when
-any instance in any run hit it. Points outside ``rtl`` (checkers,
-testbenches, the coverage writer) are not counted. The counters raise two
-warnings that builds without them do not have (UNOPTFLAT in ``ids_cavlc``,
-SIDEEFFECT in the ``ids_itq`` checkers), so the test builds waive these two.
-``make lint`` checks the RTL without the counters.
+The unit test builds of ``make test`` carry Verilator's line and user
+coverage counters (``--coverage-line --coverage-user``), and so do the
+harness builds in ``build/harness-cov`` that run the top-level rows measured
+for coverage. Each group of ``make test`` writes its counts to a folder of
+its own in ``build/coverage/runs``. ``make coverage`` merges these counts
+with ``verilator_coverage`` and reports line and branch points per unit
+against 90 percent. It runs first any group that has no counts there, so the
+target also works alone, in a clean folder. A branch point is an arm of an
+``if`` or ``case``. A point counts as hit when any instance in any run hit
+it. Points outside ``rtl`` (checkers, testbenches, the coverage writer) are
+not counted. The counters raise two warnings that builds without them do not
+have (UNOPTFLAT in ``ids_cavlc``, SIDEEFFECT in the ``ids_itq`` checkers), so
+the builds with counters waive these two. ``make lint`` checks the RTL
+without the counters.
 
-The runs that feed the figures are listed below. They are the groups of
-``make test``, which run two or three at a time (``TEST_PARALLEL``).
+The counters take about 80 percent more processor time in a top-level run
+(``rotate-long``, large build, 24.7 against 13.5 seconds). ``make test``
+therefore runs the default set and the rows named in
+``dv/coverage/top_runs.txt`` (``test-top-cov``) on the harness builds with
+counters, and the other rows of the full and later sets (``test-top-rest``)
+on the plain builds in ``build/harness``. Together the two targets run every
+row of ``make test-top-all`` once.
+
+The runs that feed the figures are listed below. They are groups of ``make
+test``, which run two or three at a time (``TEST_PARALLEL``).
 
 .. list-table::
    :header-rows: 1
@@ -1416,17 +1426,23 @@ The runs that feed the figures are listed below. They are the groups of
        ``test-ref-large`` and ``test-ref-small``
    * - Project-written streams
      - ``streams-check``, which makes the streams of the ``sg-*`` rows (no RTL)
-   * - Top-level sets
-     - every row of the default, full and later sets of
-       ``dv/tests/top_tests.txt`` (``make test-top-all``)
+   * - Top-level default set
+     - every row of the default set of ``dv/tests/top_tests.txt``
+   * - Further top-level rows
+     - the rows of the full and later sets named in
+       ``dv/coverage/top_runs.txt``, each with what it adds (B pictures,
+       direct modes, weighting, MBAFF, I_PCM, long-term references, damaged
+       and illegal streams, 16 references, 4096 wide)
 
 The reference model check (``model-check``) holds no RTL and writes no
-counts. The cover points of section 7 are summed over the top-level rows,
-and all of them must be hit. A group that leaves no counts fails ``make
-coverage``. A binary that a make call of one of its own targets built (for
-example ``make test-ipr-large``) has no counters, and a later ``make test``
-reuses it while its sources are unchanged, so such a binary is removed
-first.
+counts. The other rows of the full and later sets (the throughput rows among
+them) run without counters, so ``make coverage`` does not measure them. The
+cover points of section 7 are summed over the rows of ``test-top-cov``, and
+all of them must be hit. A group that leaves no counts fails ``make
+coverage``. A unit test binary that a make call of one of its own targets
+built (for example ``make test-ipr-large``) has no counters, and a later
+``make test`` reuses it while its sources are unchanged, so such a binary is
+removed first.
 
 ``dv/coverage/exclusions`` lists excluded RTL lines, one line each with its
 reason. The target fails when a test fails, when a coverage file or the cover

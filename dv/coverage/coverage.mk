@@ -12,19 +12,51 @@ COV_FLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT -Wno-SIDEEFFECT
 COV_SOURCES := $(abspath dv/coverage/ids_cov_dump.sv dv/coverage/ids_cov_bind.sv \
                  dv/coverage/ids_cov_dump.cpp)
 COV_GROUPS  := $(filter-out model-check,$(TEST_GROUPS))
-COV_TOP_LOG := $(BUILD)/test/$(filter %test-top-all,$(TEST_GROUPS)).log
 
-# Every test build counts coverage, so that make test leaves the counts of
-# each group in COV_RUNS and make coverage only merges them.
-$(TEST_TARGETS) harness: VERILATOR += $(COV_FLAGS) $(COV_SOURCES)
+# Every unit test build counts coverage, so that make test leaves the counts
+# of each group in COV_RUNS and make coverage only merges them.
+$(filter-out test-top-%,$(TEST_TARGETS)): VERILATOR += $(COV_FLAGS) $(COV_SOURCES)
 
-.PHONY: coverage
+# ----------------------------------------------------------------------------
+# Top-level rows
+# ----------------------------------------------------------------------------
+# The counters nearly double the time of a top-level run, so make test runs
+# the default set and the rows of top_runs.txt on harness builds with
+# counters, and the other rows of the three sets on the plain builds.
+HARNESS_COV_DIR := $(BUILD)/harness-cov
+COV_TOP         := $(shell awk '$$2 == "default" { print $$1 }' dv/tests/top_tests.txt) \
+                   $(shell grep -vE '^(\#|$$)' dv/coverage/top_runs.txt | cut -d' ' -f1)
+COV_REST        := $(filter-out $(COV_TOP),$(shell awk '$$1 !~ /^\#/ && \
+                     ($$2 == "full" || $$2 == "later") { print $$1 }' dv/tests/top_tests.txt))
+COV_TOP_LOG     := $(HARNESS_COV_DIR)/summary.txt
 
+$(eval $(call harness_build,large,0,$(HARNESS_COV_DIR)))
+$(eval $(call harness_build,small,1,$(HARNESS_COV_DIR)))
+$(HARNESS_COV_DIR)/%: VERILATOR += $(COV_FLAGS) $(COV_SOURCES)
+
+.PHONY: harness-cov test-top-cov test-top-rest coverage
+
+harness-cov: $(HARNESS_COV_DIR)/large/Vids_top $(HARNESS_COV_DIR)/small/Vids_top
+
+test-top-cov: harness-cov
+	@set -o pipefail; dv/tests/run_top.sh --set default,full,later \
+	  --only $$(echo $(COV_TOP) | tr ' ' ',') --build $(HARNESS_COV_DIR) --jobs $(JOBS) \
+	  | tee $(COV_TOP_LOG)
+
+test-top-rest: harness
+	dv/tests/run_top.sh --set default,full,later --only $$(echo $(COV_REST) | tr ' ' ',') \
+	  --build $(HARNESS_DIR) --jobs $(JOBS)
+
+TEST_TARGETS += test-top-cov test-top-rest
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
 # Groups of make test without counts in COV_RUNS run first, so the target
 # also works alone. A failing test, a group without counts, a missing cover
 # point or a unit below target that is not a known issue fails.
 coverage:
-	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness streamgen-tools
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness harness-cov streamgen-tools
 	@rc=0; \
 	IDS_COV_DIR=$(abspath $(COV_RUNS)) bash dv/tests/run_targets.sh --missing $(BUILD) \
 	  $(TEST_PARALLEL) $(JOBS) $(COV_GROUPS) || rc=1; \

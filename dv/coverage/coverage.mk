@@ -14,8 +14,10 @@ COV_SOURCES := $(abspath dv/coverage/ids_cov_dump.sv dv/coverage/ids_cov_bind.sv
 COV_GROUPS  := $(filter-out model-check,$(TEST_GROUPS))
 
 # Every unit test build counts coverage, so that make test leaves the counts
-# of each group in COV_RUNS and make coverage only merges them.
-$(filter-out test-top-%,$(TEST_TARGETS)): VERILATOR += $(COV_FLAGS) $(COV_SOURCES)
+# of each group in COV_RUNS and make coverage only merges them. The generated
+# C++ is compiled in a fixed number of groups, whatever JOBS is, so that the
+# unmutated copies of make mutants take their objects from the compiler cache.
+$(filter-out test-top-%,$(TEST_TARGETS)): VERILATOR += --output-groups 4 $(COV_FLAGS) $(COV_SOURCES)
 
 # ----------------------------------------------------------------------------
 # Top-level rows

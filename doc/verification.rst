@@ -1400,9 +1400,12 @@ have (UNOPTFLAT in ``ids_cavlc``, SIDEEFFECT in the ``ids_itq`` checkers), so
 the builds with counters waive these two. ``make lint`` checks the RTL
 without the counters.
 
-The counters take about 80 percent more processor time in a top-level run
-(``rotate-long``, large build, 24.7 against 13.5 seconds). ``make test``
-therefore runs the default set and the rows named in
+The counters are left out of the checkers and testbenches
+(``dv/coverage/ids_cov.vlt``), whose points are not counted. In one
+top-level run (``rotate-long`` and ``host-bpyramid``, large build) the counters
+took 30 percent more processor time in this form (17.5 against 13.5 seconds),
+and 83 percent more with counters in the checkers (24.7 seconds). ``make
+test`` therefore runs the default set and the rows named in
 ``dv/coverage/top_runs.txt`` (``test-top-cov``) on the harness builds with
 counters, and the other rows of the full and later sets (``test-top-rest``)
 on the plain builds in ``build/harness``. Together the two targets run every

@@ -9,8 +9,8 @@ COV_TARGET  ?= 90
 # SIDEEFFECT in the ids_itq checkers), which would stop the unit builds that
 # run without -Wno-fatal. make lint checks the RTL without the counters.
 COV_FLAGS   := --coverage-line --coverage-user -Wno-UNOPTFLAT -Wno-SIDEEFFECT
-COV_SOURCES := $(abspath dv/coverage/ids_cov_dump.sv dv/coverage/ids_cov_bind.sv \
-                 dv/coverage/ids_cov_dump.cpp)
+COV_SOURCES := $(abspath dv/coverage/ids_cov.vlt dv/coverage/ids_cov_dump.sv \
+                 dv/coverage/ids_cov_bind.sv dv/coverage/ids_cov_dump.cpp)
 COV_GROUPS  := $(filter-out model-check,$(TEST_GROUPS))
 
 # Every unit test build counts coverage, so that make test leaves the counts
@@ -22,9 +22,9 @@ $(filter-out test-top-%,$(TEST_TARGETS)): VERILATOR += --output-groups 4 $(COV_F
 # ----------------------------------------------------------------------------
 # Top-level rows
 # ----------------------------------------------------------------------------
-# The counters nearly double the time of a top-level run, so make test runs
-# the default set and the rows of top_runs.txt on harness builds with
-# counters, and the other rows of the three sets on the plain builds.
+# The counters cost a top-level run about a third more time, so make test
+# runs the default set and the rows of top_runs.txt on harness builds with
+# counters, and the other rows of the full and later sets on the plain builds.
 HARNESS_COV_DIR := $(BUILD)/harness-cov
 COV_TOP         := $(shell awk '$$2 == "default" { print $$1 }' dv/tests/top_tests.txt) \
                    $(shell grep -vE '^(\#|$$)' dv/coverage/top_runs.txt | cut -d' ' -f1)

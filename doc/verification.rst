@@ -1281,10 +1281,10 @@ Each line gives the reason.
        pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
        for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - Coverage run
-     - ``make coverage`` runs the unit tests, the default set and the 26 rows
-       of ``dv/coverage/top_runs.txt`` only (section 10), so the other full
-       and later rows add nothing to its figures. Its time on eight idle
-       cores is estimated from loaded runs, not measured.
+     - ``make coverage`` measures the unit tests, the default set and the 26
+       rows of ``dv/coverage/top_runs.txt`` only (section 10). The other
+       full and later rows run on harness builds without counters, so they
+       add nothing to its figures.
    * - Arms with a bare return
      - Verilator 5.052 counts no ``if`` or ``case`` arm whose body is a bare
        return. The threshold table lines of ``ids_dbf_thresh`` are excluded

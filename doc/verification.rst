@@ -1457,8 +1457,9 @@ is not listed. A unit below target that ``dv/tests/known_issues.txt`` lists as
 and does not fail the target. A listed unit that reaches 90 percent is
 reported as XPASS, so that its line can be removed.
 
-The figures below come from the ``make coverage`` run of CI (``.ci/run`` on
-a clean clone of this revision, eight cores). Its tests ran for 622 seconds,
+The figures below come from a ``make coverage`` run of CI (``.ci/run`` on
+a clean clone, eight cores) before the counts moved into ``make test``, on the
+same RTL. Its tests ran for 622 seconds,
 all 17 groups and the top-level rows passed, all 51 cover points were hit and
 every unit passed. The counts are per source line, so a module's parameter
 sets (for example the two builds of ``ids_axi_spill`` or the FIFO widths)
@@ -1560,19 +1561,11 @@ share their points.
      - PASS
 
 Every unit meets 90 percent in lines and branches, so the known-issues list
-holds no ``coverage-<unit>`` line. A run from a clean folder on an earlier
-revision, whose ``test-cavlc`` and ``test-itq`` builds stopped on the
-counters' warnings before ``-Wno-fatal`` was added, took 61 minutes of wall
-time and 58 minutes of processor time (user and system), builds included,
-under a load average of about 25. The run of this revision rebuilt the
-harness and the units that had changed and reused the other builds. It took
-15.7 minutes of wall time and 36.1 minutes of processor time, with the load
-average falling from about 13 to 7. On eight otherwise idle cores with
-``JOBS=8`` the processor time of a run from a clean folder gives about 8
-minutes. The longest chain is the two harness builds followed by the spill
-rows of the default set. The target is therefore estimated at 15 to 20
-minutes on eight idle cores. This is an estimate scaled from loaded runs, not
-a measurement.
+holds no ``coverage-<unit>`` line. These figures come from the earlier form of
+the target, which built and ran its tests a second time. Its runs are those
+that ``make test`` now makes with counters, so the figures are expected to
+stay the same, but ``make coverage`` in its present form has not yet
+completed a run. The processor time of the runs is given in section 11.
 
 The points still missed are listed by the target in
 ``build/coverage/missed.txt``. Most are error branches of the slice header
@@ -1586,3 +1579,179 @@ still read zero. Those table lines are the only exclusions, each with this
 reason. The other bare-return arms are left in the figures as missed, and
 lower them. The RTL has no covergroups or cover properties, so the user
 column is empty.
+
+11. CI run
+==========
+
+``.ci/run`` installs the packages that the checks use (``ccache``,
+``ffmpeg``, ``g++``, ``make`` and ``python3``) after ``apt-get update``,
+checks that every tool is found, and runs ``make lint``, ``make test``,
+``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` in this
+order with ``JOBS`` set to the number of cores. Every target runs even when
+an earlier one failed. The verdict of each target is printed with its wall
+and processor time (user and system), and the run ends with the line
+``N passed, N failed``. HOME may be empty, so the compiler cache is kept in
+``build/ccache``.
+
+``make test`` runs three groups at a time (``TEST_PARALLEL``), each with
+``JOBS`` jobs, and prints the wall and processor seconds of each group.
+``make mutants`` runs ``JOBS`` copies at a time, each built with one job, and
+lists the same two figures per row in ``build/mutants/results.tsv``.
+
+The processor time of a run is kept down as follows:
+
+* The unit tests and the coverage rows of the top level count coverage in
+  ``make test`` itself, and ``make coverage`` merges their counts
+  (section 10), so no test is built or run twice.
+* The C++ compiler of every Verilator build runs through ccache. Paths below
+  the repository are hashed relative to it (``CCACHE_BASEDIR``), and the
+  unit test builds compile their generated code in four groups whatever
+  ``JOBS`` is, so the unmutated copies of ``make mutants`` take their objects
+  from the entries of ``make test``. A mutated copy still compiles most of
+  its generated code, because one changed line renumbers Verilator's
+  temporaries across the model.
+* The CABAC and intra prediction tests use the stream generator's build of
+  the reference model instead of building their own.
+
+The processor times below were measured on one shared eight-core machine
+with ``JOBS=3``, under a load average of 30 to 40 from other work, so the
+wall times of these runs say little. The "before" column is a run of the
+revision before these changes, in which ``make coverage`` built and ran its
+tests a second time. The "after" column is a run of this revision from a
+clean clone (``make lint``, ``make test``). ``make elab`` and ``make formal``
+are unchanged and were measured in the first run only. Neither run
+completed the top-level rows, ``make mutants`` or ``make coverage``, so no
+total is given here.
+
+The processor time of each target or step is listed below, in seconds (user
+and system). An "after" figure of a unit group includes the coverage
+counters, so it stands for both the "before" figure and that group's share
+of the earlier ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Target or step
+     - Before
+     - After
+     - Note
+   * - ``make lint``
+     - 76
+     - 66
+     - -
+   * - Harness builds and stream generator tools
+     - 521
+     - -
+     - after: four builds, inside make test, not measured apart
+   * - ``test-unit-axi``
+     - 108
+     - 135
+     - with counters
+   * - ``test-bsr``
+     - 74
+     - 130
+     - with counters
+   * - ``test-cabac-engine``
+     - 21
+     - 45
+     - with counters
+   * - ``test-cabac-init``
+     - 20
+     - 38
+     - with counters
+   * - ``test-unit-cmd``
+     - 76
+     - 52
+     - with counters
+   * - ``test-dbf``
+     - 149
+     - 187
+     - with counters
+   * - ``test-dbf-thresh``
+     - 25
+     - 11
+     - with counters
+   * - ``test-ipr``
+     - 151
+     - 116
+     - with counters
+   * - ``test-mbp``
+     - 302
+     - not measured
+     - -
+   * - ``test-mbp-trace-small-wide``
+     - 138
+     - 214
+     - with counters
+   * - ``test-mci-large``
+     - 76
+     - not measured
+     - -
+   * - ``test-mci-small``
+     - 64
+     - not measured
+     - -
+   * - ``test-ref-large``
+     - 73
+     - not measured
+     - -
+   * - ``test-ref-small``
+     - 70
+     - not measured
+     - -
+   * - ``model-check``
+     - 70
+     - not measured
+     - -
+   * - ``test-cavlc+test-itq``
+     - 329
+     - not measured
+     - -
+   * - ``test-cabac+test-cabac-small``
+     - 316
+     - not measured
+     - -
+   * - ``make elab``
+     - 474
+     - -
+     - unchanged, not run again
+   * - ``make formal``
+     - 68
+     - -
+     - unchanged, not run again
+   * - ``make coverage``
+     - 3480
+     - not measured
+     - before: an earlier revision from a clean folder, load average about 25
+
+The unmutated and mutated copies of ``make mutants`` run the unit targets of
+the table. Four of them ran on their own (``dv/mutants/run.sh base:cmd M05
+base:bsr M04``) after the ``test-bsr`` and ``test-unit-cmd`` groups of ``make
+test``, and are compared below with the same jobs of the earlier run, in
+seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Job
+     - Before
+     - After
+     - Result
+   * - ``base-cmd``
+     - 85
+     - 12
+     - passed
+   * - ``M05`` (``ids_cmd``)
+     - not run
+     - 11
+     - killed
+   * - ``base-bsr``
+     - 69
+     - 28
+     - passed
+   * - ``M04`` (``ids_bsr``)
+     - not run
+     - 61
+     - killed

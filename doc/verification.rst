@@ -1678,20 +1678,20 @@ of the earlier ``make coverage``.
      - with counters
    * - ``test-mbp``
      - 302
-     - not measured
-     - -
+     - 295
+     - with counters
    * - ``test-mbp-trace-small-wide``
      - 138
      - 214
      - with counters
    * - ``test-mci-large``
      - 76
-     - not measured
-     - -
+     - 92
+     - with counters
    * - ``test-mci-small``
      - 64
-     - not measured
-     - -
+     - 53
+     - with counters
    * - ``test-ref-large``
      - 73
      - not measured

@@ -13,14 +13,14 @@ namespace ids_sg {
 
 namespace {
 
-enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kOutside, kWrap, kRetry, kKinds };
+enum Kind { kFlip, kTrunc, kDrop, kRepeat, kFirstMb, kOverrun, kOutside, kWrap, kRetry, kLeap, kKinds };
 
-// "all" stops before outside, wrap and retry, so that older seeds keep their
-// streams
+// "all" stops before outside, wrap, retry and leap, so that older seeds keep
+// their streams
 constexpr int kAllKinds = kOutside;
 
 const char *const kKindNames[kKinds] = {"flip",    "trunc",   "drop", "repeat", "firstmb",
-                                        "overrun", "outside", "wrap", "retry"};
+                                        "overrun", "outside", "wrap", "retry",  "leap"};
 
 struct SliceNal {
     Nal         nal;
@@ -90,8 +90,9 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
     // NAL units with their parsed slice headers
     Sps                   sps_table[32];
     Pps                   pps_table[256];
-    std::vector<SliceNal> units;
-    std::vector<int>      slice_count;
+    std::vector<SliceNal>         units;
+    std::vector<int>              slice_count;
+    std::vector<std::vector<int>> slice_starts;
     for (const Nal &nal : split_annexb(in)) {
         SliceNal s;
         s.nal = nal;
@@ -130,13 +131,17 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
             s.stop_bit   = r.stop_bit();
             s.units      = s.sps.width_mbs * s.sps.height_mbs / (s.sps.mbaff ? 2 : 1);
             s.mbaff      = s.sps.mbaff;
-            if (s.header.first_mb == 0) slice_count.push_back(0);
+            if (s.header.first_mb == 0) {
+                slice_count.push_back(0);
+                slice_starts.emplace_back();
+            }
             if (slice_count.empty()) {
                 error = "stream starts inside a picture";
                 return false;
             }
             s.picture = int(slice_count.size()) - 1;
             s.index   = slice_count.back()++;
+            slice_starts.back().push_back(s.header.first_mb);
         }
         units.push_back(s);
     }
@@ -187,6 +192,7 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
         if (kind == kTrunc && first_byte > last_byte) kind = kFlip;
         SliceHeader sh = s.header;
         if (kind == kOverrun && s.units - sh.first_mb < 2) kind = kFirstMb;
+        if (kind == kLeap && s.units - sh.first_mb < 2) kind = kRetry;
 
         switch (kind) {
             case kFlip: {
@@ -250,6 +256,29 @@ bool damage_stream(uint64_t seed, const std::string &kind_text, const std::vecto
                 // decoded macroblock and must be decoded
                 BitWriter w;
                 write_slice_header(w, s.sps, s.pps, sh);
+                if (s.pps.cabac) w.align_one();
+                w.trailing();
+                append_nal(out, s.nal.ref_idc, s.nal.type, w.data());
+                append_nal(out, s.nal.ref_idc, s.nal.type, rbsp);
+                break;
+            }
+            case kLeap: {
+                // A copy moved forward and cut after its header fails in its
+                // first macroblock. Every later slice that starts below the
+                // copy's address, the intact slice included, must be dropped.
+                const std::vector<int> &starts = slice_starts[size_t(s.picture)];
+                int next = s.index + 1 < int(starts.size()) ? starts[size_t(s.index) + 1] : s.units;
+                if (next <= sh.first_mb || next > s.units) next = s.units;
+                int value = 0;
+                if (next < s.units && (next - sh.first_mb < 2 || rng.chance(60)))
+                    value = rng.range(next, s.units - 1);
+                else
+                    value = rng.range(sh.first_mb + 1, next - 1);
+                lines << " first_mb=" << sh.first_mb << "->" << value << " next=" << next;
+                SliceHeader moved = sh;
+                moved.first_mb    = value;
+                BitWriter w;
+                write_slice_header(w, s.sps, s.pps, moved);
                 if (s.pps.cabac) w.align_one();
                 w.trailing();
                 append_nal(out, s.nal.ref_idc, s.nal.type, w.data());

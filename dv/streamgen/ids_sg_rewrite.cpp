@@ -36,7 +36,8 @@ namespace {
 //          coded, operation 6 takes long_term_frame_idx), mod_l0 and
 //          mod_l1=IDC:VALUE,... or none, explicit_weights=LUMA_DENOM:
 //          CHROMA_DENOM:SEED, cabac_zero_words, trailing_zero_bytes, drop,
-//          truncate=PERCENT% and corrupt=PERCENT%:XOR of the NAL unit
+//          cut_after_header (no slice data), truncate=PERCENT% and
+//          corrupt=PERCENT%:XOR of the NAL unit
 struct Selector {
     bool          all = true;
     std::set<int> values;
@@ -193,6 +194,7 @@ struct ByteEdits {
     int  zero_words       = 0;
     int  trailing_zeros   = 0;
     bool drop             = false;
+    bool header_only      = false;
 };
 
 bool edit_slice(SliceHeader &sh, ByteEdits &bytes, const std::string &name, const std::string &value) {
@@ -274,6 +276,8 @@ bool edit_slice(SliceHeader &sh, ByteEdits &bytes, const std::string &name, cons
         bytes.trailing_zeros = v;
     else if (name == "drop")
         bytes.drop = v != 0;
+    else if (name == "cut_after_header")
+        bytes.header_only = v != 0;
     else
         return false;
     return true;
@@ -392,7 +396,10 @@ bool rewrite_stream(const std::string &edit_path, const std::vector<uint8_t> &in
         // header, then the original slice data
         BitWriter w;
         write_slice_header(w, sps, pn, sh);
-        if (po.cabac) {
+        if (bytes.header_only) {
+            if (po.cabac) w.align_one();
+            w.trailing();
+        } else if (po.cabac) {
             size_t aligned = (data_start + 7) & ~size_t(7);
             w.align_one();
             for (size_t i = aligned / 8; i < rbsp.size(); ++i) w.put(rbsp[i], 8);

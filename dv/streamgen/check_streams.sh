@@ -78,6 +78,8 @@ cases=(
   "no_reference|err|testsrc2=size=176x144|5|-coder 0 -qp 28 -bf 0|no_reference|error_pic=0 error_flags=0x40"
   "no_reference_slices|err|testsrc2=size=176x144|5|-coder 1 -qp 28 -bf 0 -x264-params slices=4|no_reference_slices|error_pic=0 error_flags=0x40"
   "cabac_slice_drop|err|testsrc2=size=128x96|9|-coder 1 -qp 26 -bf 2 -refs 2 -g 4 -x264-params slices=3:b-adapt=0:scenecut=0|cabac_slice_drop|error_pic=4 error_flags=0x90 intact_frames=1"
+  "slice_leap_cavlc|err|testsrc2=size=192x112|5|-coder 0 -qp 28 -bf 0 -x264-params slice-max-mbs=16|slice_leap|error_pic=2 error_flags=0x92 error_mb=72 intact_frames=2"
+  "slice_leap_cabac|err|testsrc2=size=192x112|5|-coder 1 -qp 28 -bf 0 -x264-params slice-max-mbs=16|slice_leap|error_pic=2 error_flags=0x92 error_mb=72 intact_frames=2"
 )
 
 # Seeded damage of x264 streams (ids_streamgen damage): bit flips in slice
@@ -125,6 +127,16 @@ cases+=("damage_mbaff_gap|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:4:dr
 cases+=("damage_retry_mbaff|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:2:retry|")
 cases+=("damage_mbaff_cabac_split|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:flip,trunc|")
 cases+=("damage_mbaff_outside|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:3:outside,wrap|")
+# The leap kind sends a copy of a slice moved forward, inside its own slice
+# or past the next slice's start, and cut after its header, ahead of the
+# intact slice. Every later slice that starts below the copy's address is
+# dropped.
+cases+=("damage_leap_cavlc_3|err|testsrc2=size=128x96|9|$D_CAVLC|damage:3:leap|")
+cases+=("damage_leap_cabac_7|err|testsrc2=size=128x96|9|$D_CABAC|damage:7:leap|")
+cases+=("damage_leap_wide_cavlc_7|err|testsrc2=size=320x64|9|-coder 0 $D_WIDE|damage:7:leap|")
+cases+=("damage_leap_wide_cabac_3|err|testsrc2=size=320x64|9|-coder 1 $D_WIDE|damage:3:leap|")
+cases+=("damage_leap_mbaff_cavlc_2|err|$S_MBAFF=bff|9|-coder 0 $D_MBAFF:bff=1|damage:2:leap|")
+cases+=("damage_leap_mbaff_cabac_9|err|$S_MBAFF=tff|9|-coder 1 $D_MBAFF:tff=1|damage:9:leap|")
 
 # ----------------------------------------------------------------------------
 # Helpers

@@ -831,6 +831,17 @@ also runs every check of section 3.
        concealed. Against the model, status record included
      - full
      - R6
+   * - ``sg-slice-leap-cavlc``, ``sg-slice-leap-cabac``
+     - x264 P streams of 192x112 with a slice every 16 macroblocks. In
+       picture 2 the slice at 32 is moved to 72 and cut after its header, so
+       32 to 71 are concealed as uncovered, the slices at 48 and 64 are
+       dropped, 72 to 79 are concealed with the failed slice and the slice
+       at 80 is decoded. In picture 3 the slice is moved to 80, where the
+       next slice it leaves in place starts and is decoded. CAVLC on the
+       small build, CABAC on the large build, against the model, status
+       record included
+     - full
+     - R6
    * - ``dmg-cavlc-10`` to ``dmg-cavlc-46``, ``dmg-cabac-15`` to
        ``dmg-cabac-37`` (9 tests), ``dmg-cabac-flip``, ``dmg-cabac-trunc``
      - x264 IBBP streams of 128x96 with three slices per picture and an IDR
@@ -943,6 +954,20 @@ also runs every check of section 3.
        the small build
      - full
      - R6, L4
+   * - ``dmg-leap-cavlc-3``, ``dmg-leap-cabac-7``,
+       ``dmg-leap-wide-cavlc-7``, ``dmg-leap-wide-cabac-3``,
+       ``dmg-leap-mbaff-cavlc-2``, ``dmg-leap-mbaff-cabac-9``, and
+       ``-small`` or ``-large`` copies of four of them
+     - the ``leap`` damage kind on the 128x96, 320x64 and MBAFF 320x96
+       streams: a copy of a slice whose first_mb_in_slice is moved forward,
+       inside the slice or past the next slice's start, cut after its header,
+       followed by the intact slice. The copy fails in its first macroblock,
+       the macroblocks it skipped are concealed, and every later slice that
+       starts below its address is dropped, the intact one included. The
+       128x96 streams run on both builds, ``wide`` and ``mbaff`` on the small
+       build and their CABAC streams also on the large build
+     - full
+     - R6
    * - ``dmg-mbaff-cabac-3``, ``dmg-mbaff-cavlc-7``, ``dmg-mbaff-gap``,
        ``dmg-mbaff-cabac-split``, ``dmg-mbaff-temporal-4``,
        ``dmg-mbaff-cabac-3-large``, ``dmg-mbaff-outside``

@@ -1322,6 +1322,18 @@ Each line gives the reason.
    * - Proofs not written
      - The reference cache locking rule and the slice bank release
        protocol have no formal proof.
+   * - Slices behind a slice moved forward
+     - Every ``dmg-leap`` and ``sg-slice-leap`` row fails on both builds
+       with a hang. When a slice whose first_mb_in_slice was moved forward
+       fails in its first macroblock and a later slice of the picture starts
+       below that address, the block stops at the failing macroblock, with
+       no AXI transfer and no interrupt for 100,000 cycles, where the model
+       drops the later slice and conceals up to the next slice it takes.
+       The stop position is read from the co-located records written (one
+       per macroblock). In ``dmg-leap-cabac-7`` the first damaged picture,
+       whose dropped slice is its last, completes with the model's status
+       record, and the next picture stops before its first macroblock, also
+       when that picture is left undamaged.
 
 9. Formal proofs
 ================

@@ -199,9 +199,13 @@ In an MBAFF frame a concealed bottom macroblock keeps the field flag of a
 decoded top macroblock, and a pair concealed as a whole is a frame pair. A
 concealed field macroblock copies its own rows.
 
-A slice whose first_mb_in_slice is not above the last decoded macroblock, or
-lies outside the picture, is dropped and flagged as slice_order. A reference list entry inside the active list that holds no picture
-is filled with the concealment reference. A P or B slice without any reference
+A slice is dropped and flagged as slice_order when its first_mb_in_slice lies
+outside the picture or below the position reached, which is the address after
+the last macroblock decoded or concealed. Uncovered macroblocks concealed at a
+slice start count as concealed. A failed macroblock and the rest of its slice
+do not, so a slice that starts at the failed macroblock is decoded and every
+slice that starts below it is dropped. A reference list entry inside the
+active list that holds no picture is filled with the concealment reference. A P or B slice without any reference
 picture is closed at its first macroblock. Coefficients after scaling and all
 intermediate values of the inverse transforms are saturated to the range
 -32768 to 32767.

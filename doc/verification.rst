@@ -1333,7 +1333,11 @@ Each line gives the reason.
        per macroblock). In ``dmg-leap-cabac-7`` the first damaged picture,
        whose dropped slice is its last, completes with the model's status
        record, and the next picture stops before its first macroblock, also
-       when that picture is left undamaged.
+       when that picture is left undamaged. With the slices at 48 and 64
+       removed from the ``sg-slice-leap-cavlc`` stream, so that only the
+       moved slice fails and the slice at 80 follows, the small build
+       decodes it with the model's frames and status records in one run,
+       which points at the slices to be dropped as the trigger.
 
 9. Formal proofs
 ================

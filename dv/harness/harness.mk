@@ -26,7 +26,7 @@ endef
 $(eval $(call harness_build,large,0))
 $(eval $(call harness_build,small,1))
 
-.PHONY: harness test-top test-top-full test-top-later test-top-all
+.PHONY: harness test-top test-top-full test-top-later test-top-all test-top-sweep
 
 harness: $(HARNESS_DIR)/large/Vids_top $(HARNESS_DIR)/small/Vids_top
 
@@ -45,3 +45,41 @@ test-top-all: harness
 	dv/tests/run_top.sh --set default,full,later --build $(HARNESS_DIR) --jobs $(JOBS)
 
 TEST_TARGETS += test-top-all
+
+# ----------------------------------------------------------------------------
+# Harness seed sweep of the B, direct, weighting and MBAFF rows (outside CI)
+# ----------------------------------------------------------------------------
+# MBAFF rows that exist for the large build only also run on the small build
+# where their width allows. Needs the stream generator's run, as above.
+SWEEP_SEEDS       ?= 2,3,4,5,6
+SWEEP_BOTH_BUILDS := dmg-mbaff-62 mbaff-cabac-spatial mbaff-cabac-temporal \
+                     mbaff-cavlc-spatial mbaff-cip mbaff-64 mbaff-colocated-rows \
+                     mbaff-colocated-spatial sg-mbaff-deblock2 mbaff-dbf-parity mbaff \
+                     dmg-mbaff-temporal-4 dmg-mbaff-outside mbaff-3840
+SWEEP_OWN_BUILD   := dmg-mbaff-64 mbaff-cavlc-temporal mbaff-slices-idc mbaff-256-small \
+                     mbaff-spill-small mbaff-spill-b-small sg-mbaff-weighted \
+                     sg-mbaff-mixed-small mbaff-small dmg-retry-mbaff dmg-mbaff-cabac-3 \
+                     dmg-mbaff-cavlc-7 dmg-mbaff-gap dmg-mbaff-cabac-split \
+                     sg-listmod-temporal-mbaff-small mbaff-spill-17-cols \
+                     mbaff-spill-reset-soft sg-mbaff-deblock2-wide sg-mbaff-mixed \
+                     sg-listmod-temporal-mbaff dmg-mbaff-cabac-3-large \
+                     sg-mmco3-temporal sg-listmod-temporal sg-listmod-spatial \
+                     sg-direct-poc0 sg-direct-poc0-small sg-direct-poc1 bframes-spatial \
+                     bframes-temporal spill-17-cols sg-bipred-explicit-cabac \
+                     sg-bipred-explicit-cavlc weightp weightb-implicit bframes-cavlc \
+                     spill-queue4 sg-deblock2-cabac-b perf-large-qp22 perf-large-qp26 \
+                     perf-large-qp30 perf-small-qp22 perf-small-qp26 perf-small-qp30 \
+                     perf-cavlc-qp22 perf-large-3840-qp22 perf-large-3840-qp26 \
+                     perf-large-3840-qp30 perf-small-1920-qp22 perf-small-1920-qp26 \
+                     perf-small-1920-qp30
+sweep_comma       := ,
+sweep_space       := $(sweep_comma:,=) $(sweep_comma:,=)
+sweep_list         = $(subst $(sweep_space),$(sweep_comma),$(strip $(1)))
+SWEEP_RUN          = dv/tests/run_top.sh --set full,later --build $(HARNESS_DIR) --jobs $(JOBS) \
+                     --seeds $(SWEEP_SEEDS)
+
+test-top-sweep: harness
+	@status=0; \
+	$(SWEEP_RUN) --both-builds --only $(call sweep_list,$(SWEEP_BOTH_BUILDS)) || status=1; \
+	$(SWEEP_RUN) --only $(call sweep_list,$(SWEEP_OWN_BUILD)) || status=1; \
+	exit $$status

@@ -141,6 +141,13 @@ while read -r name set variant source size frames x264 args; do
     other=$([ "$variant" = large ] && echo small || echo large)
     width=0
     [[ "$size" =~ ^([0-9]+)x ]] && width=${BASH_REMATCH[1]}
+    # Project-made streams carry their width in the SPS only
+    if [[ "$source" == streamgen:* ]]; then
+      width=$(ffprobe -v error -select_streams v:0 -show_entries stream=coded_width \
+                -of csv=p=0 "$sgstreams/${source#streamgen:}.264" 2>/dev/null)
+      # A missing stream keeps both builds, whose runs then fail on it
+      [[ "$width" =~ ^[0-9]+$ ]] || width=1
+    fi
     if [ "$other" = large ] && [[ " $args " != *" --stall "* ]] &&
        [[ " $args " != *" --inject-error spill"* ]]; then
       builds="$builds $other"

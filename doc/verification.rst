@@ -226,8 +226,9 @@ A seed sweep is run with ``dv/tests/run_top.sh --seeds 2,3,4,5
 ``NAME-BUILD-sSEED``. A row runs on the small build only up to 2,048 pixels
 wide, and a row that aims stalls or errors at spill traffic runs there only.
 Rows without a simulation are left out, and a row that differs from an
-earlier one only in its seed or build runs once. A sweep run that fails
-becomes a row of the full set under its sweep name.
+earlier one only in its seed or build runs once. The width of a project-made
+stream is read from its SPS with ffprobe. A sweep run that fails becomes a
+row of the full set under its sweep name.
 
 The sweeps listed below were run with ``--jobs 1`` on the RTL before the
 split of ``ids_cabac_mbctx`` from ``ids_cabac_mb``, the split of
@@ -263,6 +264,62 @@ current harness instead. The truncation rows were not swept.
        ``spill-err-r-2048-s4``, ``spill-err-rw-1920-s4`` and
        ``spill-err-rw-1920-s3``, which is the row ``spill-err-rw-1920``
        itself (section 8)
+
+``make test-top-sweep`` sweeps the B, direct, weighting and MBAFF rows of the
+full and later sets at seeds 2 to 6 (``SWEEP_SEEDS``). It takes every row
+whose x264 parameters or name give B slices, direct prediction, weighted
+prediction or MBAFF, the throughput rows with B pictures included, 64 rows
+in all. The MBAFF rows that exist for the large build only also run on the
+small build, except ``mbaff-3840``, which is wider than the small build
+allows. The stream generator's run (``make streams-check``) must come first.
+Under ``--both-builds`` the row ``mbaff`` on the small build is named
+``mbaff-small-sSEED``, which is also the name of the row ``mbaff-small`` at
+that seed, so the two runs share a log file when both run in one build
+folder.
+
+The sweep was run once on this revision, with three jobs on a machine shared
+with other work, where a run of a 176x144 stream of ten pictures took two to
+five minutes. The whole sweep of 385 runs would have taken about seven hours,
+so the rows ran in order of risk and the run was stopped at the time limit.
+The runs made are listed below. The row groups are those of
+``SWEEP_BOTH_BUILDS`` and ``SWEEP_OWN_BUILD`` in ``dv/harness/harness.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Rows, seeds, builds
+     - Runs
+     - Result
+   * - the 14 MBAFF rows of the large build only, seed 2, large build and
+       (but for ``mbaff-3840``) small build
+     - 27
+     - 27 passed
+   * - the 18 MBAFF rows of the small build, seeds 2 to 6
+     - 90
+     - 90 passed
+   * - six of the MBAFF rows of the large build only (``dmg-mbaff-62``,
+       ``sg-mbaff-deblock2``, ``dmg-mbaff-temporal-4``,
+       ``dmg-mbaff-outside``, ``mbaff-cabac-spatial``,
+       ``mbaff-cabac-temporal``), seeds 3 to 6, small build
+     - 24
+     - 24 passed
+
+The runs of the third group were made with the runner on a copy of the test
+list whose build column names the small build, with the same row names as
+``--both-builds`` gives. None of the 141 runs failed. The following were not
+run at these seeds: the other seven MBAFF rows of the large build only on
+the small build at seeds 3 to 6, the MBAFF rows of the large build at seeds
+3 to 6 on that build, the three MBAFF rows of the large build that have a
+small build twin (``sg-mbaff-mixed``, ``sg-listmod-temporal-mbaff``,
+``dmg-mbaff-cabac-3-large``), the direct rows (``sg-mmco3-temporal``,
+``sg-listmod-temporal``, ``sg-listmod-spatial``, ``sg-direct-poc0``,
+``sg-direct-poc0-small``, ``sg-direct-poc1``, ``bframes-spatial``,
+``bframes-temporal``, ``spill-17-cols``), the weighting rows
+(``sg-bipred-explicit-cabac``, ``sg-bipred-explicit-cavlc``, ``weightp``,
+``weightb-implicit``) and the other B rows (``bframes-cavlc``,
+``spill-queue4``, ``sg-deblock2-cabac-b`` and the 13 ``perf-*`` rows with B
+pictures).
 
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
@@ -554,6 +611,9 @@ The make targets are listed below. Each runs the selected tests in parallel on
      - the default set and the longer full set
    * - ``make test-top-later``
      - CABAC, B pictures, weighted prediction, MBAFF and the throughput set
+   * - ``make test-top-sweep``
+     - the B, direct, weighting and MBAFF rows of the full and later sets at
+       harness seeds 2 to 6 (section 3.1), outside ``make test``
 
 One test is run with ``dv/tests/run_top.sh --set default,full,later --only
 NAME``.
@@ -1254,18 +1314,20 @@ Each line gives the reason.
        proof that matched ``cur_valid`` and ``cur_ref`` by name failed on
        those two nets, as a mutated net must. M13 has no proof.
    * - Harness seed sweep
-     - The B, direct, weighting and MBAFF rows of the full and later sets ran
-       at harness seeds 2 to 6 on their own build, except ``mbaff``,
-       ``sg-listmod-spatial`` and ``sg-direct-poc1``, which failed at every
-       seed before. After the co-located prefetch fix every large build row
-       except the MBAFF ones passed at all five seeds, as did
-       ``sg-direct-poc0-small`` and ``bframes-temporal``, and
-       ``mbaff-cavlc-temporal`` (seeds 2 to 5) and ``mbaff-colocated-rows``
-       (seeds 2 to 5) passed. The other large build MBAFF rows ran before
-       that fix at seeds 2, 3 and 6 and passed, except
-       ``mbaff-colocated-spatial``, ``mbaff-dbf-parity`` and the ``sg-mbaff``
-       rows, which were not reached. The other small build MBAFF rows were
-       not run at these seeds.
+     - On an earlier revision the B, direct, weighting and MBAFF rows of the
+       full and later sets ran at harness seeds 2 to 6 on their own build,
+       except ``mbaff``, ``sg-listmod-spatial`` and ``sg-direct-poc1``,
+       which failed at every seed then. After the co-located prefetch fix
+       every large build row except the MBAFF ones passed at all five seeds,
+       as did ``sg-direct-poc0-small`` and ``bframes-temporal``. On this
+       revision ``make test-top-sweep`` was run in part (section 3.1). The
+       MBAFF rows of the small build at all five seeds, the MBAFF rows of
+       the large build only on both builds at seed 2 and six of them on the
+       small build at seeds 3 to 6 passed, 141 runs in all. The other seven
+       of those rows on the small build at seeds 3 to 6, the large build
+       MBAFF rows on their own build at seeds 3 to 6 (and the three with a
+       small build twin at any seed), the direct, weighting and other B
+       rows and the throughput rows were not run on this revision.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

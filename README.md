@@ -153,5 +153,7 @@ run of this revision on a clean clone took 47 minutes: about 20 to the end of
 `make test`, 11 for `make mutants` and 10 for `make coverage`.
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
-`make mutant-proofs` (eqy proofs of the waived mutants) and
-`make test-top-macros` (the default set on the RAM macro models).
+`make mutant-proofs` (eqy proofs of the waived mutants),
+`make test-top-macros` (the default set on the RAM macro models) and
+`make test-top-sweep` (the B, direct, weighting and MBAFF rows at harness
+seeds 2 to 6).

@@ -4,8 +4,9 @@
 
 // Behavioural model. A read of the address written in the same cycle returns
 // the old data. With IDS_ASAP7_MACROS defined, as the ASAP7 synthesis flow
-// does, an array over 4,096 bits is built from tiles of the fakeregfile macro
-// of least floorplan cost (syn/ids_ram_macros.v), and smaller ones stay in flops.
+// does, an array of 4,096 bits or more is built from tiles of the fakeregfile
+// macro of least floorplan cost (syn/ids_ram_macros.v), and smaller ones stay
+// in flops.
 module ids_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
@@ -25,7 +26,10 @@ module ids_ram_1r1w #(
   // --------------------------------------------------------------------------
   // Macro shapes and tile choice
   // --------------------------------------------------------------------------
-  localparam int unsigned FLOP_BITS_MAX = 4096;
+  // The flow refuses flop memories over 4,096 bits. Arrays of exactly 4,096
+  // bits, such as the small build's cache banks, take three 32x46 tiles in a
+  // fraction of the flop area.
+  localparam int unsigned MACRO_BITS_MIN = 4096;
   localparam int MACROS = 3;
   localparam int unsigned MACRO_DEPTH[MACROS] = '{32, 64, 128};
   localparam int unsigned MACRO_WIDTH[MACROS] = '{46, 64, 64};
@@ -61,7 +65,7 @@ module ids_ram_1r1w #(
   localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  if (WIDTH * DEPTH > FLOP_BITS_MAX) begin : g_macro
+  if (WIDTH * DEPTH >= MACRO_BITS_MIN) begin : g_macro
 
     // ------------------------------------------------------------------------
     // Address split

@@ -508,6 +508,17 @@ field reference of an MBAFF field macroblock reads rows y and y+2 in one cycle.
 With two row bits, rows y and y+1 and rows y and y+2 always fall in different
 banks.
 
+The data RAM is therefore sixteen banks of one 16-byte word each, four row banks
+by four word banks. A bank holds word w of the lines whose row falls in its row
+bank, 128 words deep in the large build and 32 in the small build. A beat reads
+three words of each of its two rows, so six banks in one cycle, while a fill
+writes one word a cycle through the second port. Every pair of banks is read
+together by some beat, because any two of the four word banks lie in three
+consecutive words and any two row banks hold rows y and y+1 or y and y+2.
+Fewer and deeper banks would therefore halve the row rate of some windows, so
+the small build keeps sixteen banks of 4,096 bits and builds each one from
+macro tiles, as the large build does (section 6.7).
+
 6.3 Line stores and spill
 -------------------------
 
@@ -733,29 +744,29 @@ test-dbf-small`` without stalls are listed below, against budgets of 60 and
      - 57.0 to 60.0
      - 104.3 to 106.8
 
-6.6 On-chip arrays
+6.7 On-chip arrays
 ------------------
 
 Every RAM is an instance of ``ids_ram_1r1w`` (one read and one write port) or
 ``ids_ram_1rw`` (one port), and no unit holds an array over 4,096 bits outside
-them. For the ASAP7 implementation an array over 4,096 bits is built from a grid
-of the platform's fakeregfile macros (one read and one write port, the
-1R1W wrapper) or fakeram macros (one port, no write mask, the 1RW wrapper). The
-wrapper picks the macro shape whose grid costs the least floorplan area, and
-arrays up to 4,096 bits stay in flip-flops. Every instance is a 1R1W wrapper
-and its macro has the same two ports, so no unit arbitrates between a write and
-a read of one array. Both ports can meet on one address, and the read then
-returns the old word.
+them. For the ASAP7 implementation the 1R1W wrapper builds an array of 4,096
+bits or more from a grid of the platform's fakeregfile macros (one read and one
+write port), and the 1RW wrapper builds an array over 4,096 bits from fakeram
+macros (one port, no write mask). The wrapper picks the macro shape whose grid
+costs the least floorplan area, and smaller arrays stay in flip-flops. Every
+instance is a 1R1W wrapper and its macro has the same two ports, so no unit
+arbitrates between a write and a read of one array. Both ports can meet on one
+address, and the read then returns the old word.
 
-The arrays of both builds are listed below. Count is the number of instances of
-the same shape, Bits the size of one instance and Macros the macro total of all
-of them. The counts follow from the wrapper's rule. In both builds the
-synthesized units hold exactly these macros (``make synth``).
+The wrapper instances of both builds are listed below. Count is the number of
+instances of the same shape, Bits the size of one instance and Macros the macro
+total of all of them. The counts follow from the wrapper's rule. In both builds
+the synthesized units hold exactly these macros (``make synth``).
 
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
 Build  Unit     Instance                                       Count  Depth  Width  Bits     Macro               Macros
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
-large  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    flip-flops          --
+large  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    fakeregfile_32x46   3
 large  ids_mbp  ``u_nbctx.u_line``                             1      256    370    94,720   fakeregfile_128x64  12
 large  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      256    646    165,376  fakeregfile_128x64  22
 large  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
@@ -769,7 +780,7 @@ large  ids_ipr  ``u_line``                                     1      256    512
 large  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
 large  ids_dbf  ``u_store.u_line``                             1      256    2160   552,960  fakeregfile_128x64  68
 large  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6
-small  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    flip-flops          --
+small  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    fakeregfile_32x46   3
 small  ids_mbp  ``u_nbctx.u_line``                             1      16     370    5,920    fakeregfile_32x46   9
 small  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      16     646    10,336   fakeregfile_32x46   15
 small  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
@@ -777,13 +788,150 @@ small  ids_mbp  ``u_colr.u_ram``                               1      16     128
 small  ids_itq  ``u_buf.u_ram``                                1      108    256    27,648   fakeregfile_128x64  4
 small  ids_ref  ``u_tag.g_tag_ram[b].u_tag_ram``               8      4      96     384      flip-flops          --
 small  ids_ref  ``u_data.u_queue.u_ram``                       1      32     53     1,696    flip-flops          --
-small  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     32     128    4,096    flip-flops          --
+small  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     32     128    4,096    fakeregfile_32x46   48
 small  ids_mci  ``u_wgt.g_list[l].u_table``                    2      32     116    3,712    flip-flops          --
 small  ids_ipr  ``u_line``                                     1      16     512    8,192    fakeregfile_32x46   12
 small  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
 small  ids_dbf  ``u_store.u_line``                             1      16     2160   34,560   fakeregfile_32x46   47
 small  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
+
+Arrays of more than 2,048 bits that are held in flip-flops are listed below,
+with the reason each one is not a macro. They were found by elaborating each
+build with Yosys (``read_slang`` and ``proc``, the macro path defined) and
+listing every register and memory over 2,048 bits, and each was then read in
+the RTL. Instances are named inside their unit, except the DPB table of the
+picture interface, which ``ids_cmd`` writes. An ``ids_fifo`` presents its head
+entry in the cycle it becomes valid, which a macro's registered read would
+delay by one cycle, so every FIFO below stays in flip-flops for that reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Build
+     - Depth x width
+     - Bits
+     - Reason
+   * - ``ids_cmd``
+     - ``fetch_dpb``
+     - both
+     - 17 x 204
+     - 3,468
+     - DPB table of the next picture, copied whole into ``pic.dpb`` when the
+       picture starts
+   * - ``ids_top``
+     - ``pic.dpb``
+     - both
+     - 17 x 204
+     - 3,468
+     - DPB table of the current picture, read at independent slots in one
+       cycle by ``ids_bsr``, ``ids_mbp``, ``ids_ref`` and ``ids_axi``
+   * - ``ids_axi``
+     - ``u_wr.g_source[s].u_data``, four instances
+     - both
+     - 16 x 144
+     - 2,304 each
+     - write data FIFO of each write source
+   * - ``ids_itq``
+     - ``u_blk_fifo``
+     - both
+     - 12 x 177
+     - 2,124
+     - FIFO of transformed 4x4 blocks
+   * - ``ids_mbp``
+     - ``u_tok_fifo``
+     - both
+     - 2 x 1,563
+     - 3,126
+     - FIFO of syntax tokens
+   * - ``ids_mbp``
+     - ``u_colw.u_queue``
+     - both
+     - 2 x 1,041
+     - 2,082
+     - FIFO of co-located motion records to write
+   * - ``ids_mbp``
+     - ``u_out.u_dbf_fifo``
+     - both
+     - 2 x 1,167
+     - 2,334
+     - FIFO of deblocking records
+   * - ``ids_mbp``
+     - ``u_out.u_mci_fifo``
+     - both
+     - 16 x 136
+     - 2,176
+     - FIFO of motion partitions
+   * - ``ids_ref``
+     - ``u_tag.line_lock``
+     - large
+     - 512 x 5
+     - 2,560
+     - lock counters, of which the tag stage compares every way of four
+       sets, increments up to four and decrements up to four in each cycle
+   * - ``ids_mci``
+     - ``u_buf.g_slot[s].store``, two instances
+     - both
+     - 24 x 128
+     - 3,072 each
+     - prediction buffer slot, written by two byte-masked row ports and read
+       as a 4x4 block across four rows in each cycle
+   * - ``ids_mci``
+     - ``u_wp.first_list``
+     - both
+     - 24 x 128
+     - 3,072
+     - first-list samples of a bi-predicted window, in which every lane
+       reads and writes its own byte in up to two rows in each cycle
+   * - ``ids_mci``
+     - ``u_wgt.g_list[l].u_table``, two instances
+     - both
+     - 32 x 116
+     - 3,712 each
+     - 1R1W wrapper under 4,096 bits (flip-flop path)
+   * - ``ids_dbf``
+     - ``u_buf.cur_blk``
+     - both
+     - 24 x 128
+     - 3,072
+     - block buffer, read and written four row slices a cycle and copied
+       whole into the pair and left buffers
+   * - ``ids_dbf``
+     - ``left_blk``
+     - both
+     - 48 x 128
+     - 6,144
+     - two left buffers, each loaded whole from the block or pair buffer in
+       one cycle and read and written four row slices a cycle
+   * - ``ids_dbf``
+     - ``u_buf.pair_blk``
+     - both
+     - 24 x 128
+     - 3,072
+     - pair buffer of MBAFF, loaded whole from the block buffer and read and
+       written four row slices a cycle
+   * - ``ids_dbf``
+     - ``u_store.bypass_data``
+     - both
+     - 1 x 2,160
+     - 2,160
+     - one line store record, a write held for a read of the same column in
+       the next cycle
+   * - ``ids_dbf``
+     - ``u_store.u_line.g_window.fill_asm``
+     - small
+     - 1 x 2,176
+     - 2,176
+     - one spilled record, assembled from its 17 read beats before it is
+       written to the window RAM
+   * - ``ids_dbf``
+     - ``u_store.u_line.g_window.u_put``
+     - small
+     - 1 x 2,176
+     - 2,176
+     - one-record FIFO of a record waiting to be spilled
 
 7. Errors and concealment
 =========================

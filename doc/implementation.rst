@@ -58,11 +58,20 @@ pass both unit runs and still fail, so only the whole-design run covers it.
 ==============
 
 Every array over 4,096 bits sits behind ``ids_ram_1r1w`` or ``ids_ram_1rw``.
-With ``IDS_ASAP7_MACROS`` defined, the wrapper builds such an array from a grid
-of macro tiles, and arrays up to 4,096 bits stay in flip-flops. Without the
-define, simulation, lint and the elaboration checks see the behavioural model.
-The flow stops on any inferred memory over 4,096 bits, so a unit that
-synthesizes has none outside the wrappers.
+With ``IDS_ASAP7_MACROS`` defined, the 1R1W wrapper builds an array of 4,096
+bits or more from a grid of macro tiles, and smaller arrays stay in
+flip-flops. The 1RW wrapper keeps arrays of up to 4,096 bits in flip-flops.
+Without the define, simulation, lint and the elaboration checks see the
+behavioural model. The flow stops on any inferred memory over 4,096 bits, so a
+unit that synthesizes has none outside the wrappers.
+
+The 1R1W threshold includes 4,096 bits because the small build's sixteen
+reference cache banks and the stream buffer of ``ids_bsr`` in both builds are
+exactly 32 words of 128 bits. With its cache banks in flip-flops, the small
+build's ``ids_ref`` synthesized to 78,041 flip-flops and 464,356 cells
+(``make synth``), more than any other unit. Each of these arrays is three
+fakeregfile_32x46 tiles, with ten padding bits. No other wrapper instance of
+either build is exactly 4,096 bits, so no other array changed its mapping.
 
 The 1R1W wrapper uses the fakeregfile macros and the 1RW wrapper the fakeram
 macros. For each instance the wrapper picks the macro whose tiles cost the
@@ -92,7 +101,8 @@ fakeregfile pins do not match the liberty files and their fakeram write ORs
 the data into the array.
 
 Every array instance and its macros are listed in the architecture document,
-section 6.6. Every instance uses the 1R1W wrapper on a 1R1W macro, so no unit
+section 6.7, together with the arrays over 2,048 bits that are held in
+flip-flops. Every instance uses the 1R1W wrapper on a 1R1W macro, so no unit
 needs to arbitrate between a fill or a line store write and a read. The 1RW
 wrapper chooses among the fifteen fakeram shapes of the platform in the same
 way and has no instance yet.

@@ -121,11 +121,20 @@ separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
 unit. ``build/syn/summary.txt`` lists the source revision of each unit
-netlist. Every netlist was synthesized from RTL identical to this revision's,
-with two exceptions that change no logic: ``ids_dbf`` was synthesized before
-its edge filter pipeline moved into the file ``ids_dbf_edge.sv``, and
-``ids_mci`` before the slice header gained the ``no_reference`` field, which
-``ids_mci`` does not use.
+netlist. Every unit netlist was synthesized from RTL identical to this
+revision's, except the large build's ``ids_bsr`` (below) and two that differ
+in no logic: ``ids_dbf`` was synthesized before its edge filter pipeline moved
+into the file ``ids_dbf_edge.sv``, and ``ids_mci`` before the slice header
+gained the ``no_reference`` field, which ``ids_mci`` does not use.
+
+The large build's ``ids_bsr`` row and both ``ids_top`` rows are older than the
+1R1W threshold of 4,096 bits (section 2) and have not been run again. They
+were measured with the stream buffer of ``ids_bsr`` and the small build's
+cache banks in flip-flops. In the small build,
+``ids_bsr`` and ``ids_ref`` were synthesized with the new threshold, and
+``ids_cmd``, ``ids_cavlc``, ``ids_cabac`` and ``ids_mbp`` were synthesized
+again with it and gave the figures listed, unchanged. No other unit holds an
+array of exactly 4,096 bits.
 
 The large build is listed below.
 
@@ -155,12 +164,12 @@ Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS
                                       (um2)              (um2)       (ps)    (ps)    endpoints
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 ids_cmd      58,862        13,247     9,223      0       0           1654.8  0       0
-ids_bsr      71,142        10,374     9,455      0       0           1240.9  0       0
+ids_bsr      53,240        6,150      6,630      3       247         1251.4  0       0
 ids_cavlc    37,383        4,436      4,710      0       0           311.4   0       0
 ids_cabac    92,779        10,112     11,179     0       0           533.0   0       0
 ids_mbp      213,790       29,963     27,714     24      1,978       654.8   0       0
 ids_itq      126,098       10,931     15,038     4       1,101       1030.5  0       0
-ids_ref      464,356       78,041     63,237     0       0           1365.9  0       0
+ids_ref      121,580       10,457     14,068     48      3,956       186.4   0       0
 ids_mci      160,649       24,070     21,514     0       0           1313.2  0       0
 ids_ipr      71,517        8,236      9,074      12      989         1232.1  0       0
 ids_dbf      308,229       26,057     35,292     49      4,332       405.9   0       0
@@ -169,10 +178,14 @@ ids_ent_mux  7,253         0          668        0       0           1565.6  0  
 ids_top      1,687,334     227,604    217,089    95      10,051      511.4   0       0
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
-The small build's ``ids_ref`` holds its 8 KB cache in flip-flops, because each
-of its sixteen data banks is 4,096 bits and stays below the macro threshold of
-the RAM wrappers. It is the largest unit of the small build for that reason,
-and it makes the small build larger than the large one.
+The small build's ``ids_ref`` holds its 8 KB cache in 48 fakeregfile_32x46
+tiles, three for each of its sixteen banks. With the banks in flip-flops it
+had 464,356 cells and 78,041 flip-flops. Its worst path in the unit run runs
+from the miss table (``u_miss.r1_tag``) through the fill address to the line
+presence bits of the tag stage. The fill address drives the write address pins
+of all 48 tiles, and before placement that net is a single unbuffered inverter
+with 242 fF of load and 1.55 ns of delay, which leaves 186.4 ps of slack. The
+layout flow buffers such nets during placement.
 
 4. Worst paths
 ==============

@@ -748,8 +748,9 @@ test-dbf-small`` without stalls are listed below, against budgets of 60 and
 ------------------
 
 Every RAM is an instance of ``ids_ram_1r1w`` (one read and one write port) or
-``ids_ram_1rw`` (one port), and no unit holds an array over 4,096 bits outside
-them. For the ASAP7 implementation the 1R1W wrapper builds an array of 4,096
+``ids_ram_1rw`` (one port). Register arrays that are read or written in
+several places in one cycle are held in flip-flops outside the wrappers, and
+those over 2,048 bits are listed at the end of this section. For the ASAP7 implementation the 1R1W wrapper builds an array of 4,096
 bits or more from a grid of the platform's fakeregfile macros (one read and one
 write port), and the 1RW wrapper builds an array over 4,096 bits from fakeram
 macros (one port, no write mask). The wrapper picks the macro shape whose grid

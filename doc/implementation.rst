@@ -57,13 +57,15 @@ pass both unit runs and still fail, so only the whole-design run covers it.
 2. RAM mapping
 ==============
 
-Every array over 4,096 bits sits behind ``ids_ram_1r1w`` or ``ids_ram_1rw``.
+Every RAM over 4,096 bits sits behind ``ids_ram_1r1w`` or ``ids_ram_1rw``.
 With ``IDS_ASAP7_MACROS`` defined, the 1R1W wrapper builds an array of 4,096
 bits or more from a grid of macro tiles, and smaller arrays stay in
 flip-flops. The 1RW wrapper keeps arrays of up to 4,096 bits in flip-flops.
 Without the define, simulation, lint and the elaboration checks see the
 behavioural model. The flow stops on any inferred memory over 4,096 bits, so a
-unit that synthesizes has none outside the wrappers.
+unit that synthesizes has none outside the wrappers. The register arrays held
+in flip-flops outside them are listed with their reasons in the architecture
+document, section 6.7.
 
 The 1R1W threshold includes 4,096 bits because the small build's sixteen
 reference cache banks and the stream buffer of ``ids_bsr`` in both builds are
@@ -71,7 +73,7 @@ exactly 32 words of 128 bits. With its cache banks in flip-flops, the small
 build's ``ids_ref`` synthesized to 78,041 flip-flops and 464,356 cells
 (``make synth``), more than any other unit. Each of these arrays is three
 fakeregfile_32x46 tiles, with ten padding bits. No other wrapper instance of
-either build is exactly 4,096 bits, so no other array changed its mapping.
+either build is exactly 4,096 bits, so no other instance changed its mapping.
 
 The 1R1W wrapper uses the fakeregfile macros and the 1RW wrapper the fakeram
 macros. For each instance the wrapper picks the macro whose tiles cost the

@@ -748,21 +748,24 @@ test-dbf-small`` without stalls are listed below, against budgets of 60 and
 ------------------
 
 Every RAM is an instance of ``ids_ram_1r1w`` (one read and one write port) or
-``ids_ram_1rw`` (one port). Register arrays that are read or written in
-several places in one cycle are held in flip-flops outside the wrappers, and
-those over 2,048 bits are listed at the end of this section. For the ASAP7 implementation the 1R1W wrapper builds an array of 4,096
-bits or more from a grid of the platform's fakeregfile macros (one read and one
-write port), and the 1RW wrapper builds an array over 4,096 bits from fakeram
-macros (one port, no write mask). The wrapper picks the macro shape whose grid
-costs the least floorplan area, and smaller arrays stay in flip-flops. Every
-instance is a 1R1W wrapper and its macro has the same two ports, so no unit
-arbitrates between a write and a read of one array. Both ports can meet on one
-address, and the read then returns the old word.
+``ids_ram_1rw`` (one port). FIFOs and the buffers that are read or written in
+several places in one cycle are register arrays outside the wrappers, and
+those over 2,048 bits are listed at the end of this section. For the ASAP7
+implementation the 1R1W wrapper builds an array of 4,096 bits or more from a
+grid of the platform's fakeregfile macros (one read and one write port), and
+the 1RW wrapper builds an array over 4,096 bits from fakeram macros (one port,
+no write mask). The wrapper picks the macro shape whose grid costs the least
+floorplan area, and smaller arrays stay in flip-flops. Every instance is a
+1R1W wrapper and its macro has the same two ports, so no unit arbitrates
+between a write and a read of one array. Both ports can meet on one address,
+and the read then returns the old word.
 
 The wrapper instances of both builds are listed below. Count is the number of
 instances of the same shape, Bits the size of one instance and Macros the macro
-total of all of them. The counts follow from the wrapper's rule. In both builds
-the synthesized units hold exactly these macros (``make synth``).
+total of all of them. The counts follow from the wrapper's rule. The
+synthesized units hold exactly these macros (``make synth``), except the large
+build's ``ids_bsr``, whose netlist is older than the 4,096-bit threshold
+(implementation document, section 3).
 
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
 Build  Unit     Instance                                       Count  Depth  Width  Bits     Macro               Macros

@@ -95,3 +95,4 @@ synth-unit:
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
+include dv/gls/gls.mk

@@ -1,0 +1,89 @@
+# ============================================================================
+# gls.mk : gate-level runs of the large build's netlist
+# ============================================================================
+
+GLS_DIR      := $(BUILD)/gls
+GLS_SYN_DIR  ?= $(BUILD)/syn/large
+GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS     = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+GLS_MACROS   := syn/ids_ram_macros.v
+GLS_TEST     ?= ippp-ref1
+GLS_LIMIT    ?= 36000
+GLS_OPT      ?= -O1
+GLS_VFLAGS   ?=
+GLS_MEMORY   ?=
+GLS_ULIMIT    = $(if $(GLS_MEMORY),ulimit -v $(GLS_MEMORY) &&)
+GLS_NETLISTS  = $(wildcard $(GLS_SYN_DIR)/top/ids_top.v \
+                  $(GLS_SYN_DIR)/*/results/asap7/ids_*/base/1_2_yosys.v)
+
+# Warnings of the cell models and the netlists, not of the design
+GLS_WAIVERS  := -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+
+.PHONY: gls gls-netlists gls-top gls-reset
+
+# ----------------------------------------------------------------------------
+# Netlists and their revisions
+# ----------------------------------------------------------------------------
+# Every run checks the netlists first, and make gls once for both runs
+gls-netlists:
+	@[ -n "$(GLS_CHECKED)" ] || bash dv/gls/netlists.sh $(GLS_SYN_DIR) $(GLS_DIR)
+
+# ----------------------------------------------------------------------------
+# Verilator, harness of the top-level tests
+# ----------------------------------------------------------------------------
+# The bound checkers name internal signals of the RTL, which a netlist does not
+# have, so this build leaves them out. GLS_VFLAGS adds Verilator options, and
+# GLS_MEMORY caps the virtual memory of each compile in KiB.
+$(GLS_DIR)/large/Vids_top: $(GLS_NETLISTS) $(GLS_MACROS) $(HARNESS_SOURCES) $(HARNESS_HEADERS) \
+                           | gls-netlists
+	@mkdir -p $(@D)
+	@echo "gls: verilating the netlist, log in $(@D)/build.log"
+	@$(GLS_ULIMIT) /usr/bin/time -v -o $(@D)/build.time \
+	  $(VERILATOR) --cc --exe --build --build-jobs $(JOBS) $(GLS_VFLAGS) \
+	  $(GLS_WAIVERS) --x-assign unique --x-initial unique \
+	  --top-module ids_top $(GLS_CELLS) $(GLS_MACROS) -f $(GLS_DIR)/netlists.f \
+	  --Mdir $(@D) \
+	  -CFLAGS "-std=c++17 -DIDS_SMALL=0 -I$(CURDIR)/include -I$(CURDIR)/dv/harness" \
+	  -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_OPT)" \
+	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; grep -E 'Elapsed|Maximum resident' $(@D)/build.time; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(@D)/build.time
+
+gls-top: gls-netlists $(GLS_DIR)/large/Vids_top
+	IDS_TEST_LIMIT=$(GLS_LIMIT) dv/tests/run_top.sh --set default --only $(GLS_TEST) \
+	  --build $(GLS_DIR) --jobs 1
+
+# ----------------------------------------------------------------------------
+# Icarus, reset from unknown state
+# ----------------------------------------------------------------------------
+$(GLS_DIR)/icarus/reset.vvp: $(GLS_NETLISTS) $(GLS_MACROS) dv/gls/ids_gls_reset_tb.sv \
+                             | gls-netlists
+	@mkdir -p $(@D)
+	@echo "gls: compiling the netlist in Icarus, log in $(@D)/build.log"
+	@$(GLS_ULIMIT) /usr/bin/time -v -o $(@D)/build.time \
+	  iverilog -g2012 -s ids_gls_reset_tb -o $@.tmp dv/gls/ids_gls_reset_tb.sv \
+	  $(GLS_CELLS) $(GLS_MACROS) -c $(GLS_DIR)/netlists.f > $(@D)/build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(@D)/build.log | tail -40; \
+	       grep -E 'Elapsed|Maximum resident' $(@D)/build.time; exit 1; }
+	@mv $@.tmp $@
+	@grep -E 'Elapsed|Maximum resident' $(@D)/build.time
+
+# The testbench ends with $$fatal and a FAIL line when a check fails, so both
+# the exit code and the PASS line are required.
+gls-reset: gls-netlists $(GLS_DIR)/icarus/reset.vvp
+	@cd $(GLS_DIR)/icarus && $(GLS_ULIMIT) /usr/bin/time -v -o run.time vvp -n reset.vvp > run.log 2>&1; \
+	  rc=$$?; \
+	  grep -E '^(ERROR|PASS|FAIL)' run.log | head -40; \
+	  grep -E 'Elapsed|Maximum resident' run.time; \
+	  [ $$rc = 0 ] && grep -q '^PASS gls-reset' run.log \
+	  || { echo "FAIL gls-reset: vvp exit $$rc, see $(GLS_DIR)/icarus/run.log"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Both runs
+# ----------------------------------------------------------------------------
+gls: gls-netlists
+	@rc=0; \
+	$(MAKE) --no-print-directory GLS_CHECKED=1 gls-top || rc=1; \
+	$(MAKE) --no-print-directory GLS_CHECKED=1 gls-reset || rc=1; \
+	echo; cat $(GLS_DIR)/revisions.txt; \
+	[ $$rc = 0 ] && echo "gls: PASS" || { echo "gls: FAIL"; exit 1; }

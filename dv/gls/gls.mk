@@ -19,7 +19,7 @@ GLS_NETLISTS  = $(wildcard $(GLS_SYN_DIR)/top/ids_top.v \
 # Warnings of the cell models and the netlists, not of the design
 GLS_WAIVERS  := -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 
-.PHONY: gls gls-netlists gls-top gls-reset
+.PHONY: gls gls-netlists gls-top gls-reset gls-cost
 
 # ----------------------------------------------------------------------------
 # Netlists and their revisions
@@ -87,3 +87,38 @@ gls: gls-netlists
 	$(MAKE) --no-print-directory GLS_CHECKED=1 gls-reset || rc=1; \
 	echo; cat $(GLS_DIR)/revisions.txt; \
 	[ $$rc = 0 ] && echo "gls: PASS" || { echo "gls: FAIL"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Compile cost of one unit netlist
+# ----------------------------------------------------------------------------
+# Verilates and elaborates the netlist of GLS_UNIT alone, so that the memory
+# of the whole-design compiles can be judged before they are started.
+GLS_UNIT       ?= cmd
+GLS_COST_TOOLS ?= verilator icarus
+GLS_COST_DIR    = $(GLS_DIR)/cost/$(GLS_UNIT)
+GLS_UNIT_NET    = $(GLS_SYN_DIR)/$(GLS_UNIT)/results/asap7/ids_$(GLS_UNIT)/base/1_2_yosys.v
+
+gls-cost:
+	@[ -s $(GLS_UNIT_NET) ] || { echo "gls-cost: $(GLS_UNIT_NET) missing"; exit 1; }
+	@rm -rf $(GLS_COST_DIR); mkdir -p $(GLS_COST_DIR)
+	@echo "ids_$(GLS_UNIT): $$(grep -c '_ASAP7_75t_R ' $(GLS_UNIT_NET)) cells," \
+	  "$$(grep -c 'DFF[A-Za-z0-9]*_ASAP7_75t_R ' $(GLS_UNIT_NET)) flip-flops," \
+	  "revision $$(cat $(GLS_SYN_DIR)/$(GLS_UNIT)/revision)"
+	@if [[ " $(GLS_COST_TOOLS) " == *" verilator "* ]]; then \
+	  $(GLS_ULIMIT) /usr/bin/time -v -o $(GLS_COST_DIR)/verilator.time \
+	    $(VERILATOR) --cc $(GLS_VFLAGS) $(GLS_WAIVERS) --x-assign unique --x-initial unique \
+	    --top-module ids_$(GLS_UNIT) $(GLS_CELLS) $(GLS_MACROS) $(GLS_UNIT_NET) \
+	    --Mdir $(GLS_COST_DIR)/verilator > $(GLS_COST_DIR)/verilator.log 2>&1 \
+	    || { tail -5 $(GLS_COST_DIR)/verilator.log; exit 1; }; \
+	  echo "verilator: $$(grep -E 'Elapsed|Maximum resident' $(GLS_COST_DIR)/verilator.time \
+	    | sed 's/.*: //' | paste -sd' ') (wall time, KiB), C++ $$(du -sm $(GLS_COST_DIR)/verilator \
+	    | cut -f1) MiB"; \
+	fi
+	@if [[ " $(GLS_COST_TOOLS) " == *" icarus "* ]]; then \
+	  $(GLS_ULIMIT) /usr/bin/time -v -o $(GLS_COST_DIR)/icarus.time \
+	    iverilog -tnull -g2012 -s ids_$(GLS_UNIT) $(GLS_CELLS) $(GLS_MACROS) $(GLS_UNIT_NET) \
+	    > $(GLS_COST_DIR)/icarus.log 2>&1 \
+	    || { grep -v 'sorry: ifnone' $(GLS_COST_DIR)/icarus.log | tail -5; exit 1; }; \
+	  echo "icarus: $$(grep -E 'Elapsed|Maximum resident' $(GLS_COST_DIR)/icarus.time \
+	    | sed 's/.*: //' | paste -sd' ') (wall time, KiB)"; \
+	fi

@@ -19,7 +19,7 @@ GLS_NETLISTS  = $(wildcard $(GLS_SYN_DIR)/top/ids_top.v \
 # Warnings of the cell models and the netlists, not of the design
 GLS_WAIVERS  := -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 
-.PHONY: gls gls-netlists gls-top gls-reset gls-cost
+.PHONY: gls gls-netlists gls-top gls-reset gls-cost gls-unit
 
 # ----------------------------------------------------------------------------
 # Netlists and their revisions
@@ -87,6 +87,43 @@ gls: gls-netlists
 	$(MAKE) --no-print-directory GLS_CHECKED=1 gls-reset || rc=1; \
 	echo; cat $(GLS_DIR)/revisions.txt; \
 	[ $$rc = 0 ] && echo "gls: PASS" || { echo "gls: FAIL"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Unit netlists inside the RTL design
+# ----------------------------------------------------------------------------
+# Each unit of GLS_UNITS is replaced by its netlist, wrapped in the RTL unit's
+# ports, and the rest of the design stays RTL. The bound checkers are left out
+# as in the whole-netlist build. This fits where the whole netlist does not.
+GLS_UNITS    ?= cavlc
+GLS_MIX_DIR   = $(GLS_DIR)/unit-$(subst $(eval) ,-,$(strip $(GLS_UNITS)))
+GLS_MIX_NETS  = $(foreach u,$(GLS_UNITS),$(GLS_SYN_DIR)/$(u)/results/asap7/ids_$(u)/base/1_2_yosys.v)
+
+gls-unit:
+	@for u in $(GLS_UNITS); do \
+	  net=$(GLS_SYN_DIR)/$$u/results/asap7/ids_$$u/base/1_2_yosys.v; \
+	  [ "$$(cat $(GLS_SYN_DIR)/$$u/status 2>/dev/null)" = ok ] && [ -s $$net ] \
+	    || { echo "gls-unit: ids_$$u has no usable netlist ($$net)"; exit 1; }; \
+	  echo "ids_$$u netlist, revision $$(cat $(GLS_SYN_DIR)/$$u/revision)"; \
+	done
+	@$(MAKE) --no-print-directory $(GLS_MIX_DIR)/large/Vids_top
+	IDS_TEST_LIMIT=$(GLS_LIMIT) dv/tests/run_top.sh --set default --only $(GLS_TEST) \
+	  --build $(GLS_MIX_DIR) --jobs 1
+
+$(GLS_MIX_DIR)/large/Vids_top: $(GLS_MIX_NETS) $(GLS_MACROS) $(HARNESS_SOURCES) $(HARNESS_HEADERS) \
+                               $(HARNESS_RTL) dv/gls/unit_wrapper.py
+	@mkdir -p $(GLS_MIX_DIR)/src $(@D)
+	@python3 dv/gls/unit_wrapper.py $(GLS_MIX_DIR)/src $(GLS_SYN_DIR) $(GLS_UNITS)
+	@echo "gls-unit: verilating, log in $(@D)/build.log"
+	@$(GLS_ULIMIT) /usr/bin/time -v -o $(@D)/build.time \
+	  $(VERILATOR) --cc --exe --build --build-jobs $(JOBS) $(GLS_VFLAGS) \
+	  $(GLS_WAIVERS) --x-assign unique --x-initial unique \
+	  --top-module ids_top -GSMALL=0 -f $(GLS_MIX_DIR)/src/files.f $(GLS_CELLS) \
+	  --Mdir $(@D) \
+	  -CFLAGS "-std=c++17 -DIDS_SMALL=0 -I$(CURDIR)/include -I$(CURDIR)/dv/harness" \
+	  -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_OPT)" \
+	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; grep -E 'Elapsed|Maximum resident' $(@D)/build.time; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(@D)/build.time
 
 # ----------------------------------------------------------------------------
 # Compile cost of one unit netlist

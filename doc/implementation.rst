@@ -221,6 +221,12 @@ Target                     Function
                            composition and models
 ``make synth-unit``        the whole layout flow for one block (``SYN_UNIT``,
                            ``SYN_FILES``, ``SYN_TARGET``)
+``make gls``               gate-level runs of the large build's netlist from
+                           ``make synth`` (section 6.1)
+``make gls-unit``          top-level test with some units as netlists
+                           (section 6.2)
+``make gls-cost``          compile time and memory of one unit netlist
+                           (section 6.2)
 =========================  ======================================================
 
 Each unit is built in ``build/syn/<build>/<unit>``, where ``paths_full.txt``
@@ -229,7 +235,148 @@ synthesized at once. The summary gives cells, flip-flops, areas, macros, WNS,
 TNS and failing endpoints per unit, the three worst paths of each unit run and
 the twenty worst of the whole design.
 
-6. Limitations
+6. Gate-level simulation
+========================
+
+6.1 Whole netlist
+-----------------
+
+``make gls`` simulates the large build's synthesized netlist. It does not
+synthesize. The netlist is the one ``make synth`` leaves in the build folder:
+the top-level netlist of the whole-design run (``build/syn/large/top/ids_top.v``)
+and the unit netlists it instantiates
+(``build/syn/large/<unit>/results/asap7/ids_<unit>/base/1_2_yosys.v``). The
+target first checks that the top-level netlist and every unit netlist it names
+exist and come from a run whose status is ``ok``, and fails otherwise. The
+source revision that ``make synth`` recorded for each netlist is written to
+``build/gls/revisions.txt`` with the revision of the run itself, and printed
+at the end.
+
+Both simulators read the platform's Verilog cell models where the flow
+installs them (the ``*RVT*`` files and ``empty.v`` of
+``platforms/asap7/verilog/stdcell``) and the macro models of
+``syn/ids_ram_macros.v``. The cell models carry zero delays, and their
+``specify`` blocks are ignored, so both runs are functional.
+
+The first run builds the top-level testbench with Verilator around the
+netlist's ``ids_top``, whose flat ports are those of the RTL. The bound
+checkers name internal signals of the RTL that a netlist does not have, so
+they are left out of this build. Every flip-flop and macro word starts from a
+random value (``--x-initial unique``, with the testbench seeding Verilator's
+random reset). The top-level runner then decodes one test of the default set
+(``GLS_TEST``, by default ``ippp-ref1``, CAVLC I and P pictures of 64x64, six
+frames) with the stream and golden decode it makes from ffmpeg, and compares
+every frame byte for byte as in ``make test-top``.
+
+The second run compiles the same netlist with Icarus Verilog and the testbench
+``dv/gls/ids_gls_reset_tb.sv``, so every net, flip-flop and macro word starts
+unknown. The testbench holds ``rst_n`` low for 16 cycles with the APB and AXI
+inputs idle, releases it, and samples the control outputs (``pready``,
+``pslverr``, ``irq`` and every AXI valid and ready) half a cycle after each
+rising edge. From the second reset cycle on, each must be 0 as section 3.1 of
+the interface specification requires. In the 64 cycles after reset each must
+be 0 or 1. Any other value fails the run.
+
+``make gls`` runs both and fails if either fails.
+
+6.2 Unit netlists in the RTL design
+-----------------------------------
+
+``make gls-unit GLS_UNITS="cmd bsr"`` runs the same top-level test on a design
+in which the units named are replaced by their netlists and every other unit
+stays RTL. ``dv/gls/unit_wrapper.py`` renames each unit netlist and wraps it
+in a module with the RTL unit's name and ports, which connects each flattened
+netlist port (``pic.start``) to the interface member of that name. The RTL
+units are built with ``IDS_ASAP7_MACROS`` defined, as they are synthesized.
+The bound checkers are left out, and a unit needs a netlist of status ``ok``.
+The build needs the memory of the units chosen, not of the whole design.
+
+``make gls-cost GLS_UNIT=<unit>`` verilates one unit netlist and elaborates
+it in Icarus Verilog (``-tnull``), each on its own, and prints the wall time
+and peak resident memory of each tool, so that the cost of the whole-netlist
+runs can be judged before they are started.
+
+The settings of the three targets are listed below.
+
+==============  ============================  ===================================
+Variable        Default                       Function
+==============  ============================  ===================================
+GLS_SYN_DIR     ``build/syn/large``           netlists of ``make synth``
+GLS_TEST        ``ippp-ref1``                 row of the top-level test list
+GLS_LIMIT       36000                         time limit of the test in seconds
+GLS_UNITS       ``cavlc``                     units of ``make gls-unit``
+GLS_UNIT        ``cmd``                       unit of ``make gls-cost``
+GLS_OPT         ``-O1``                       C++ optimization of the model
+GLS_VFLAGS      none                          further Verilator options
+GLS_MEMORY      none                          virtual memory cap of each
+                                              compile and of the Icarus run
+                                              in KiB
+==============  ============================  ===================================
+
+6.3 Results
+-----------
+
+``make gls`` has not passed, and neither of its runs has been made on the
+whole netlist. The compile cost of single unit netlists, measured by
+``make gls-cost`` on this revision with Verilator 5.052 and Icarus Verilog 13
+on a loaded machine, is listed below. Memory is the peak resident size of the
+tool.
+
+===========  =======  ==========  ===========  ============  ============
+Unit         Cells    Flip-flops  Verilator    Verilator     Icarus
+                                  memory       wall time     memory
+                                  (MiB)                      (MiB)
+===========  =======  ==========  ===========  ============  ============
+ids_cavlc    37,383   4,436       879          8 min 14 s    389
+ids_cmd      58,216   13,247      1,602        8 min 48 s    635
+ids_bsr      71,142   10,374      not run      not run       707
+ids_cabac    112,815  10,642      not run      not run       1,109
+ids_mbp      185,827  24,743      not run      not run       1,842
+===========  =======  ==========  ===========  ============  ============
+
+Icarus needs about 10 KiB per cell in every unit measured, and Verilator 24
+to 28 KiB in the two units measured. The whole large-build netlist of
+1,533,141 cells would therefore need 35 to 41 GiB to verilate and about
+15 GiB to elaborate in Icarus. The machine on which this revision was checked
+has 24 GB, shared with other runs, so neither run was started. A machine with
+more than 41 GiB free is expected to be enough, but none has been tried.
+
+Verilator's own remedies did not help on the ``ids_cmd`` netlist, each run by
+hand with the command of ``make gls-cost`` and the option added.
+``-fno-dfg`` raised the peak from 1.6 to 2.2 GiB. ``-O0`` and
+``-fno-inline`` had used more than twice the processor time of the plain run
+when they were stopped, with their memory still growing. Verilating each unit
+as a hierarchical block (``--hierarchical``) fails, because the wrapper that
+Verilator writes for a block does not escape the flattened port names of the
+netlists (``pic.start``). Each block's run also parses every input file, so it
+would not have saved memory.
+
+``make gls-unit`` with the ``ids_cavlc`` netlist inside the RTL design
+passed ``ippp-ref1``. The six pictures (96 macroblocks, 22,554 cycles) were
+equal to ffmpeg's decode byte for byte, in 60 s of simulation after a build
+of 27 minutes that peaked at 1.7 GiB. A run with the ``ids_cmd``,
+``ids_bsr`` and ``ids_cavlc`` netlists together was stopped before its build
+finished, and no other unit netlist has been simulated. The reset from
+unknown values has not been simulated on any netlist. Every netlist used
+here was synthesized by ``make synth`` from RTL identical to this revision's.
+
+6.4 Not covered
+---------------
+
+The runs leave the following out.
+
+* Timing. The netlists are taken before placement, without a clock tree,
+  reset buffering or hold repair, and simulated with zero delays.
+* The small build, whose netlist is not simulated.
+* Every top-level test other than ``GLS_TEST``.
+* The bound checkers, which the RTL runs keep.
+* Unknown values in the Verilator runs, which have two states. Only the
+  Icarus run starts from unknown values, and it checks the control outputs
+  only.
+* In ``make gls-unit``, the paths between a unit netlist and the RTL around
+  it, which are the RTL's and not the whole netlist's.
+
+7. Limitations
 ==============
 
 The following are not done or not covered.
@@ -241,5 +388,6 @@ The following are not done or not covered.
 * ``make synth`` fails while the ``ids_cavlc`` unit run misses its port
   budget, even where the whole design meets 3.0 ns, because the summary counts
   negative slack in every run.
-* No synthesized netlist has been simulated. ``syn/ids_ram_macros.v`` holds
-  the macro models that a gate-level simulation needs.
+* The whole netlist has not been simulated (section 6.3). The only
+  gate-level run that passed has the ``ids_cavlc`` netlist inside the RTL
+  design.

@@ -2,13 +2,7 @@
 # ============================================================================
 # unit_wrapper.py : unit netlists wrapped into the RTL design
 # ============================================================================
-"""For each unit, writes ids_<unit>_gl.v, the unit netlist renamed, and
-ids_<unit>_wrap.sv, which carries the RTL module's name and header and
-connects every flattened netlist port (pic.start) to the interface member of
-that name. files.f lists the RTL of rtl/ids.f without those units' top files,
-the macro models and the generated files.
-
-usage: unit_wrapper.py OUT_DIR SYN_DIR UNIT..."""
+# usage: unit_wrapper.py OUT_DIR SYN_DIR UNIT...
 
 import os
 import re

@@ -351,13 +351,14 @@ Verilator writes for a block does not escape the flattened port names of the
 netlists (``pic.start``). Each block's run also parses every input file, so it
 would not have saved memory.
 
-``make gls-unit`` with the ``ids_cavlc`` netlist inside the RTL design
-passed ``ippp-ref1``. The six pictures (96 macroblocks, 22,554 cycles) were
-equal to ffmpeg's decode byte for byte, in 60 s of simulation after a build
-of 27 minutes that peaked at 1.7 GiB. A run with the ``ids_cmd``,
-``ids_bsr`` and ``ids_cavlc`` netlists together was stopped before its build
-finished, and no other unit netlist has been simulated. The reset from
-unknown values has not been simulated on any netlist. Every netlist used
+``make gls-unit`` passed ``ippp-ref1`` with the ``ids_cavlc`` netlist inside
+the RTL design, and again with the ``ids_cmd`` netlist. In both runs the six
+pictures (96 macroblocks, 22,554 cycles) were equal to ffmpeg's decode byte
+for byte, in under a minute of simulation after a build of about 28 minutes
+that peaked at 1.7 GiB. A run with the ``ids_cmd``, ``ids_bsr`` and
+``ids_cavlc`` netlists together was stopped before its build finished, and no
+other unit netlist has been simulated. The reset from unknown values has not
+been simulated on any netlist. Every netlist used
 here was synthesized by ``make synth`` from RTL identical to this revision's.
 
 6.4 Not covered
@@ -388,6 +389,6 @@ The following are not done or not covered.
 * ``make synth`` fails while the ``ids_cavlc`` unit run misses its port
   budget, even where the whole design meets 3.0 ns, because the summary counts
   negative slack in every run.
-* The whole netlist has not been simulated (section 6.3). The only
-  gate-level run that passed has the ``ids_cavlc`` netlist inside the RTL
-  design.
+* The whole netlist has not been simulated (section 6.3). The gate-level
+  runs that passed have the ``ids_cavlc`` or the ``ids_cmd`` netlist inside
+  the RTL design.

@@ -1231,10 +1231,10 @@ Each line gives the reason.
        netlist, the top-level test in Verilator and the reset from unknown
        values in Icarus, need 35 to 41 GiB and about 15 GiB to compile,
        judged from unit netlists by ``make gls-cost``, and were not started
-       (implementation document, section 6.3). ``make gls-unit`` with the
-       ``ids_cavlc`` netlist inside the RTL design passes ``ippp-ref1``. No
-       other unit netlist has been simulated, and no netlist has been
-       started from unknown values.
+       (implementation document, section 6.3). ``make gls-unit`` passes
+       ``ippp-ref1`` with the ``ids_cavlc`` or the ``ids_cmd`` netlist
+       inside the RTL design. No other unit netlist has been simulated, and
+       no netlist has been started from unknown values.
    * - Review of later architecture changes
      - The review of the later changes (Design Review Findings, section 4)
        worked cases through the architecture and interface documents only.

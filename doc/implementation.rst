@@ -358,8 +358,8 @@ for byte, in under a minute of simulation after a build of about 28 minutes
 that peaked at 1.7 GiB. A run with the ``ids_cmd``, ``ids_bsr`` and
 ``ids_cavlc`` netlists together was stopped before its build finished, and no
 other unit netlist has been simulated. The reset from unknown values has not
-been simulated on any netlist. Every netlist used
-here was synthesized by ``make synth`` from RTL identical to this revision's.
+been simulated on any netlist. Every netlist used here was synthesized by
+``make synth`` from RTL identical to this revision's.
 
 6.4 Not covered
 ---------------

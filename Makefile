@@ -92,6 +92,7 @@ synth-unit:
 	    WORK_HOME=$(abspath $(BUILD)/synth/$(SYN_UNIT)) $(SYN_TARGET)
 
 -include syn/syn.mk
+-include syn/pnr.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk

@@ -1,5 +1,5 @@
 # ============================================================================
-# sta.tcl : OpenSTA setup timing and cell figures of one unit
+# sta.tcl : OpenSTA timing and cell figures of one netlist
 # ============================================================================
 
 set report_dir $::env(REPORT_DIR)
@@ -12,7 +12,16 @@ foreach netlist $::env(NETLIST) {
   read_verilog $netlist
 }
 link_design $::env(DESIGN_NAME)
+
+# A placed netlist comes with its parasitics and a built clock tree, and its
+# resets are buffered and timed. Before placement the SDC cuts the reset paths.
+set placed [info exists ::env(SPEF)]
+set ::ids_unplaced [expr {!$placed}]
 read_sdc $::env(SDC_FILE)
+if {$placed} {
+  read_spef $::env(SPEF)
+  set_propagated_clock [all_clocks]
+}
 
 # Cells by type
 set counts [dict create]
@@ -59,7 +68,23 @@ puts $fh [format "macro_area %.1f" $macro_area]
 puts $fh [format "wns %.1f" [worst_slack -max]]
 puts $fh [format "tns %.1f" [total_negative_slack -max]]
 puts $fh "violations [sta::endpoint_violation_count max]"
+puts $fh [format "hold_wns %.1f" [worst_slack -min]]
+puts $fh [format "hold_tns %.1f" [total_negative_slack -min]]
+puts $fh "hold_violations [sta::endpoint_violation_count min]"
 puts $fh "blackboxes [llength $blackboxes] [join [lsort $blackboxes] ,]"
+
+# Reset paths, cut before placement
+set reset_ports [get_ports -quiet rst_n]
+foreach {key delay} {reset_wns max reset_hold_wns min} {
+  set slack none
+  if {$reset_ports ne ""} {
+    set path [lindex [find_timing_paths -from $reset_ports -path_delay $delay] 0]
+    if {$path ne ""} {
+      set slack [format %.1f [get_property $path slack]]
+    }
+  }
+  puts $fh "$key $slack"
+}
 close $fh
 
 # Worst paths
@@ -67,3 +92,11 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format summary > $report_dir/paths.txt
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $report_dir/paths_full.txt
+if {$placed} {
+  report_checks -path_delay min -group_path_count 20 -endpoint_path_count 1 \
+    -format summary > $report_dir/paths_hold.txt
+}
+if {$placed && $reset_ports ne ""} {
+  report_checks -path_delay max -from $reset_ports -fields {fanout cap slew} \
+    -digits 1 > $report_dir/paths_reset.txt
+}

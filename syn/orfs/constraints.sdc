@@ -25,8 +25,11 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # ----------------------------------------------------------------------------
 # The synchronous resets (rst_n at every block, core_rst_n from the command
 # unit to the core) are single nets of several thousand loads that are only
-# buffered during placement. Before placement their paths are cut so that
-# synthesis timing covers data pins only.
-set_false_path -from [get_ports -quiet rst_n]
-set_false_path -to [get_ports -quiet core_rst_n]
-set_false_path -through [get_nets -quiet core_rst_n]
+# buffered during placement. The pre-placement timing of make synth sets
+# ids_unplaced and cuts their paths, so that it covers data pins only. Layout
+# runs leave the variable unset and time the resets like any other input.
+if {[info exists ::ids_unplaced] && $::ids_unplaced} {
+  set_false_path -from [get_ports -quiet rst_n]
+  set_false_path -to [get_ports -quiet core_rst_n]
+  set_false_path -through [get_nets -quiet core_rst_n]
+}

@@ -1,0 +1,96 @@
+# ============================================================================
+# pnr.mk : block-by-block ASAP7 layout and post-route timing
+# ============================================================================
+
+PNR_DIR    := $(BUILD)/pnr
+PNR_LIST   := syn/blocks.txt
+PNR_ALL    := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(PNR_LIST))
+PNR_BLOCKS ?= $(PNR_ALL)
+PNR_CORES  ?= $(JOBS)
+PNR_TARGET ?= finish
+comma      := ,
+
+# Fields of a block line: name, build, top, parameters, sources, blackboxes
+pnr_field  = $(shell awk -v block=$(1) '$$1 == block { print $$$(2) }' $(PNR_LIST))
+pnr_list   = $(filter-out -,$(subst $(comma), ,$(call pnr_field,$(1),$(2))))
+pnr_files  = $(SYN_COMMON) $(abspath $(foreach s,$(call pnr_list,$(1),5), \
+               $(if $(filter %.f,$(s)),$(shell cat $(s)),$(s))))
+pnr_params = $(subst =, ,$(call pnr_list,$(1),4))
+pnr_result = results/asap7/$(call pnr_field,$(1),3)/base
+
+.PHONY: pnr pnr-sta pnr-summary pnr-force
+pnr-force:
+
+# ----------------------------------------------------------------------------
+# One block
+# ----------------------------------------------------------------------------
+# The flow runs from the RTL to the routed and filled layout in the block's own
+# folder. Its revision and a hash of its source files are recorded first, so
+# the summary can tell a result of older RTL. A block with blackboxes is first
+# elaborated by pnr_elab.tcl, which leaves their nets as block ports, and the
+# flow reads that source. The post-route timing runs once per corner with that
+# corner's libraries and the extracted parasitics.
+pnr_env = TMPDIR=/tmp IDS_SYN_DIR=$(abspath syn/orfs) \
+  DESIGN_NAME=$(call pnr_field,$(1),3) WORK_HOME=$(abspath $(PNR_DIR)/$(1))
+
+define pnr_block
+$(PNR_DIR)/$(1)/status: pnr-force
+	@mkdir -p $$(@D)
+	@rm -rf $$(@D)/status $$(@D)/sta_* $$(@D)/results $$(@D)/objects $$(@D)/logs \
+	  $$(@D)/reports $$(@D)/block.v
+	@git describe --always --dirty > $$(@D)/revision
+	@printf "%s\n" $(call pnr_files,$(1)) > $$(@D)/sources
+	@cat $(call pnr_files,$(1)) | sha256sum | cut -c1-16 > $$(@D)/rtl_hash
+	@echo "pnr: $(1), $(call pnr_field,$(1),3) $(call pnr_field,$(1),4)"
+ifeq ($(call pnr_list,$(1),6),)
+	@cd $$(@D) && $(pnr_env) VERILOG_FILES="$(call pnr_files,$(1))" \
+	  VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
+	  $(SYN_ORFS) $(PNR_TARGET) > flow.log 2>&1 || { echo flow-failed > status; exit 0; }
+else
+	@libs=$$$$(cd $$(@D) && $(pnr_env) $(SYN_ORFS) print-ADDITIONAL_LIBS 2>/dev/null \
+	  | sed -n 's/^ADDITIONAL_LIBS: //p'); \
+	TMPDIR=/tmp TOP=$(call pnr_field,$(1),3) PARAMS="$(call pnr_params,$(1))" \
+	  BLACKBOXES="$(call pnr_list,$(1),6)" LIB_FILES="$$$$libs" \
+	  FILES="$(call pnr_files,$(1))" OUT=$$(@D)/block.v \
+	  $(YOSYS) -q -l $$(@D)/elab.log -c syn/pnr_elab.tcl > /dev/null 2>&1 \
+	  || { echo elab-failed > $$(@D)/status; exit 0; }; \
+	cd $$(@D) && $(pnr_env) VERILOG_FILES=$(abspath $(PNR_DIR)/$(1))/block.v \
+	  NUM_CORES=$(PNR_CORES) \
+	  $(SYN_ORFS) $(PNR_TARGET) > flow.log 2>&1 || { echo flow-failed > status; exit 0; }
+endif
+	@[ -f $$(@D)/status ] || $(MAKE) --no-print-directory pnr-sta-$(1)
+
+.PHONY: pnr-sta-$(1)
+pnr-sta-$(1):
+	@rm -rf $(PNR_DIR)/$(1)/status $(PNR_DIR)/$(1)/sta_*
+	@cd $(PNR_DIR)/$(1) && for corner in WC BC; do \
+	  libs=$$$$($(pnr_env) $(SYN_ORFS) print-$$$${corner}_LIB_FILES 2>/dev/null \
+	    | sed -n "s/^$$$${corner}_LIB_FILES: //p"); \
+	  mkdir -p sta_$$$$corner; \
+	  LIB_FILES="$$$$libs" DESIGN_NAME=$(call pnr_field,$(1),3) \
+	    REPORT_DIR=sta_$$$$corner SDC_FILE=$(SYN_SDC) \
+	    NETLIST=$(call pnr_result,$(1))/6_final.v \
+	    SPEF=$(call pnr_result,$(1))/6_final.spef \
+	    sta -no_splash -exit $(abspath syn/sta.tcl) > sta_$$$$corner.log 2>&1 \
+	    && grep -q '^reset_wns' sta_$$$$corner/figures.txt \
+	    || { echo sta-failed > status; exit 0; }; \
+	done; \
+	echo done > status
+endef
+
+$(foreach b,$(PNR_ALL),$(eval $(call pnr_block,$(b))))
+
+# ----------------------------------------------------------------------------
+# Entry points
+# ----------------------------------------------------------------------------
+# Exits nonzero when a block failed, was not run, has a violation or was run
+# on RTL that has changed since.
+pnr: $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/status)
+	@$(MAKE) --no-print-directory pnr-summary
+
+pnr-sta: $(foreach b,$(PNR_BLOCKS),pnr-sta-$(b))
+	@$(MAKE) --no-print-directory pnr-summary
+
+pnr-summary:
+	@python3 syn/pnr_summary.py $(PNR_LIST) $(PNR_DIR) $(PNR_BLOCKS) \
+	  | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}

@@ -10,12 +10,16 @@ PNR_CORES  ?= $(JOBS)
 PNR_TARGET ?= finish
 comma      := ,
 
-# Fields of a block line: name, build, top, parameters, sources, blackboxes
+# Fields of a block line: name, build, top, parameters, sources, and the
+# children removed and nets cut
 pnr_field  = $(shell awk -v block=$(1) '$$1 == block { print $$$(2) }' $(PNR_LIST))
 pnr_list   = $(filter-out -,$(subst $(comma), ,$(call pnr_field,$(1),$(2))))
 pnr_files  = $(SYN_COMMON) $(abspath $(foreach s,$(call pnr_list,$(1),5), \
                $(if $(filter %.f,$(s)),$(shell cat $(s)),$(s))))
 pnr_params = $(subst =, ,$(call pnr_list,$(1),4))
+# Removed children are module names, cut nets are instance paths
+pnr_cuts   = $(foreach n,$(call pnr_list,$(1),6),$(if $(findstring .,$(n)),$(n)))
+pnr_boxes  = $(filter-out $(call pnr_cuts,$(1)),$(call pnr_list,$(1),6))
 pnr_result = results/asap7/$(call pnr_field,$(1),3)/base
 
 .PHONY: pnr pnr-sta pnr-summary pnr-force
@@ -26,9 +30,9 @@ pnr-force:
 # ----------------------------------------------------------------------------
 # The flow runs from the RTL to the routed and filled layout in the block's own
 # folder. Its revision and a hash of its source files are recorded first, so
-# the summary can tell a result of older RTL. A block with blackboxes is first
-# elaborated by pnr_elab.tcl, which leaves their nets as block ports, and the
-# flow reads that source. The post-route timing runs once per corner with that
+# the summary can tell a result of older RTL. A block with removed children or
+# cut nets is first elaborated by pnr_elab.tcl, which turns their nets into
+# block ports, and the flow reads that source. The post-route timing runs once per corner with that
 # corner's libraries and the extracted parasitics.
 pnr_env = TMPDIR=/tmp IDS_SYN_DIR=$(abspath syn/orfs) \
   DESIGN_NAME=$(call pnr_field,$(1),3) WORK_HOME=$(abspath $(PNR_DIR)/$(1))
@@ -50,7 +54,8 @@ else
 	@libs=$$$$(cd $$(@D) && $(pnr_env) $(SYN_ORFS) print-ADDITIONAL_LIBS 2>/dev/null \
 	  | sed -n 's/^ADDITIONAL_LIBS: //p'); \
 	TMPDIR=/tmp TOP=$(call pnr_field,$(1),3) PARAMS="$(call pnr_params,$(1))" \
-	  BLACKBOXES="$(call pnr_list,$(1),6)" LIB_FILES="$$$$libs" \
+	  BLACKBOXES="$(call pnr_boxes,$(1))" CUTS="$(call pnr_cuts,$(1))" \
+	  LIB_FILES="$$$$libs" \
 	  FILES="$(call pnr_files,$(1))" OUT=$$(@D)/block.v \
 	  $(YOSYS) -q -l $$(@D)/elab.log -c syn/pnr_elab.tcl > /dev/null 2>&1 \
 	  || { echo elab-failed > $$(@D)/status; exit 0; }; \

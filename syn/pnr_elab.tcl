@@ -40,6 +40,7 @@ if {[llength $children] == 0 && [llength $::env(BLACKBOXES)] > 0} {
 yosys hierarchy -top $top
 yosys proc
 yosys flatten
+set own_ports [yosys tee -q -s result.string select -list $top/x:*]
 set cells {}
 foreach module $children {
   lappend cells $top/t:$module
@@ -57,6 +58,29 @@ foreach net [expr {[info exists ::env(CUTS)] ? $::env(CUTS) : {}}] {
   yosys expose -input $top/w:$net
 }
 yosys hierarchy -top $top
+
+# A removed child's input that comes straight from a block input is no path
+# of this block, so its new output port is dropped.
+yosys opt_clean
+set inputs [yosys tee -q -s result.string select -list $top/i:*]
+set outputs [yosys tee -q -s result.string select -list $top/o:*]
+yosys write_rtlil $::env(OUT).il
+set fh [open $::env(OUT).il r]
+set feed {}
+while {[gets $fh line] >= 0} {
+  if {[regexp {^\s*connect \\(\S+) \\(\S+)$} $line -> sink source]
+      && [lsearch -exact $outputs $top/$sink] >= 0
+      && [lsearch -exact $own_ports $top/$sink] < 0
+      && [lsearch -exact $inputs $top/$source] >= 0} {
+    lappend feed $top/w:$sink
+  }
+}
+close $fh
+file delete $::env(OUT).il
+if {[llength $feed] > 0} {
+  yosys delete -port {*}$feed
+}
+yosys opt_clean -purge
 
 # Cells that Verilog has no expression for
 yosys bwmuxmap

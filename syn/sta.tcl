@@ -74,7 +74,12 @@ puts $fh "hold_violations [sta::endpoint_violation_count min]"
 puts $fh "blackboxes [llength $blackboxes] [join [lsort $blackboxes] ,]"
 
 # Reset paths, cut before placement
-set reset_ports [get_ports -quiet rst_n]
+set reset_ports {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] in {rst_n core_rst_n}} {
+    lappend reset_ports $port
+  }
+}
 foreach {key delay} {reset_wns max reset_hold_wns min} {
   set slack none
   if {$reset_ports ne ""} {

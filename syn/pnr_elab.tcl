@@ -11,6 +11,20 @@
 
 set top $::env(TOP)
 
+# Ports given as a list, through a file, because a pattern per port is slow
+proc delete_ports {ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set fh [open $::env(OUT).sel w]
+  puts $fh [join $ports "\n"]
+  close $fh
+  yosys select -read $::env(OUT).sel
+  yosys delete -port
+  yosys select -clear
+  file delete $::env(OUT).sel
+}
+
 foreach lib $::env(LIB_FILES) {
   yosys read_liberty -lib $lib
 }
@@ -50,36 +64,64 @@ yosys expose -evert {*}$cells
 # Clock and reset of a removed child are timed in its own block
 yosys delete -port $top/w:*.clk $top/w:*.rst_n
 
-# Nets named in CUTS become inputs, and the logic that drove them is dropped
-foreach net [expr {[info exists ::env(CUTS)] ? $::env(CUTS) : {}}] {
-  if {[llength [yosys tee -q -s result.string select -list $top/w:$net]] != 1} {
-    error "pnr_elab: no single net $net in $top"
+# A cut names nets or ports. An internal net becomes an input and the logic
+# that drove it is dropped. An output port is dropped with the logic that
+# only it uses.
+foreach cut [expr {[info exists ::env(CUTS)] ? $::env(CUTS) : {}}] {
+  set ports [yosys tee -q -s result.string select -list $top/o:$cut]
+  if {[llength $ports] > 0} {
+    yosys delete -port $top/o:$cut
+  } elseif {[llength [yosys tee -q -s result.string select -list $top/w:$cut]] == 1} {
+    yosys expose -input $top/w:$cut
+  } else {
+    error "pnr_elab: cut $cut matches no output and no single net of $top"
   }
-  yosys expose -input $top/w:$net
 }
 yosys hierarchy -top $top
 
 # A removed child's input that comes straight from a block input is no path
 # of this block, so its new output port is dropped.
 yosys opt_clean
-set inputs [yosys tee -q -s result.string select -list $top/i:*]
-set outputs [yosys tee -q -s result.string select -list $top/o:*]
+set inputs [dict create]
+foreach port [yosys tee -q -s result.string select -list $top/i:*] {
+  dict set inputs $port 1
+}
+set outputs [dict create]
+foreach port [yosys tee -q -s result.string select -list $top/o:*] {
+  dict set outputs $port 1
+}
 yosys write_rtlil $::env(OUT).il
 set fh [open $::env(OUT).il r]
 set feed {}
 while {[gets $fh line] >= 0} {
   if {[regexp {^\s*connect \\(\S+) \\(\S+)$} $line -> sink source]
-      && [lsearch -exact $outputs $top/$sink] >= 0
+      && [dict exists $outputs $top/$sink]
       && [lsearch -exact $own_ports $top/$sink] < 0
-      && [lsearch -exact $inputs $top/$source] >= 0} {
-    lappend feed $top/w:$sink
+      && [dict exists $inputs $top/$source]} {
+    lappend feed $top/$sink
   }
 }
 close $fh
 file delete $::env(OUT).il
-if {[llength $feed] > 0} {
-  yosys delete -port {*}$feed
+delete_ports $feed
+yosys opt_clean -purge
+
+# Every port bit takes a pin position on the die edge, so input bits that
+# drive nothing in the block are dropped.
+yosys splitnets -ports
+yosys insbuf
+set used [dict create]
+foreach port [yosys tee -q -s result.string select -list \
+                $top/i:* %co1 $top/c:* %i %ci1 $top/i:* %i] {
+  dict set used $port 1
 }
+set unused {}
+foreach port [yosys tee -q -s result.string select -list $top/i:*] {
+  if {![dict exists $used $port] && $port ne "$top/clk"} {
+    lappend unused $port
+  }
+}
+delete_ports $unused
 yosys opt_clean -purge
 
 # Cells that Verilog has no expression for

@@ -27,6 +27,8 @@ export CORE_UTILIZATION      = 45
 export PLACE_DENSITY         = 0.55
 export MACRO_PLACE_HALO      = 2 2
 export GDS_ALLOW_EMPTY       = fake.*
+# Unit interfaces are wide, so pins may sit on every track of the die edge
+export PLACE_PINS_ARGS       = -min_distance 1 -min_distance_in_tracks
 export SKIP_LAST_GASP        = 1
 
 # ----------------------------------------------------------------------------

@@ -20,7 +20,13 @@ pnr_params = $(subst =, ,$(call pnr_list,$(1),4))
 # Removed children are module names, cut nets are instance paths
 pnr_cuts   = $(foreach n,$(call pnr_list,$(1),6),$(if $(findstring .,$(n)),$(n)))
 pnr_boxes  = $(filter-out $(call pnr_cuts,$(1)),$(call pnr_list,$(1),6))
-pnr_result = results/asap7/$(call pnr_field,$(1),3)/base
+# A top given as unit.instance is laid out under the block's own name
+pnr_top    = $(call pnr_field,$(1),3)
+pnr_unit   = $(firstword $(subst ., ,$(call pnr_top,$(1))))
+pnr_inst   = $(patsubst $(call pnr_unit,$(1)).%,%,$(filter $(call pnr_unit,$(1)).%,$(call pnr_top,$(1))))
+pnr_design = $(if $(call pnr_inst,$(1)),$(1),$(call pnr_top,$(1)))
+pnr_elab   = $(strip $(call pnr_inst,$(1)) $(call pnr_list,$(1),6))
+pnr_result = results/asap7/$(call pnr_design,$(1))/base
 
 .PHONY: pnr pnr-sta pnr-summary pnr-force
 pnr-force:
@@ -30,12 +36,12 @@ pnr-force:
 # ----------------------------------------------------------------------------
 # The flow runs from the RTL to the routed and filled layout in the block's own
 # folder. Its revision and a hash of its source files are recorded first, so
-# the summary can tell a result of older RTL. A block with removed children or
-# cut nets is first elaborated by pnr_elab.tcl, which turns their nets into
-# block ports, and the flow reads that source. The post-route timing runs once per corner with that
+# the summary can tell a result of older RTL. A block below its unit, or with
+# removed children or cuts, is first elaborated by pnr_elab.tcl, which turns
+# their nets into block ports, and the flow reads that source. The post-route timing runs once per corner with that
 # corner's libraries and the extracted parasitics.
 pnr_env = TMPDIR=/tmp IDS_SYN_DIR=$(abspath syn/orfs) \
-  DESIGN_NAME=$(call pnr_field,$(1),3) WORK_HOME=$(abspath $(PNR_DIR)/$(1))
+  DESIGN_NAME=$(call pnr_design,$(1)) WORK_HOME=$(abspath $(PNR_DIR)/$(1))
 
 define pnr_block
 $(PNR_DIR)/$(1)/status: pnr-force
@@ -45,15 +51,16 @@ $(PNR_DIR)/$(1)/status: pnr-force
 	@git describe --always --dirty > $$(@D)/revision
 	@printf "%s\n" $(call pnr_files,$(1)) > $$(@D)/sources
 	@cat $(call pnr_files,$(1)) | sha256sum | cut -c1-16 > $$(@D)/rtl_hash
-	@echo "pnr: $(1), $(call pnr_field,$(1),3) $(call pnr_field,$(1),4)"
-ifeq ($(call pnr_list,$(1),6),)
+	@echo "pnr: $(1), $(call pnr_top,$(1)) $(call pnr_field,$(1),4)"
+ifeq ($(call pnr_elab,$(1)),)
 	@cd $$(@D) && $(pnr_env) VERILOG_FILES="$(call pnr_files,$(1))" \
 	  VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
 	  $(SYN_ORFS) $(PNR_TARGET) > flow.log 2>&1 || { echo flow-failed > status; exit 0; }
 else
 	@libs=$$$$(cd $$(@D) && $(pnr_env) $(SYN_ORFS) print-ADDITIONAL_LIBS 2>/dev/null \
 	  | sed -n 's/^ADDITIONAL_LIBS: //p'); \
-	TMPDIR=/tmp TOP=$(call pnr_field,$(1),3) PARAMS="$(call pnr_params,$(1))" \
+	TMPDIR=/tmp TOP=$(call pnr_unit,$(1)) INST="$(call pnr_inst,$(1))" \
+	  DESIGN=$(call pnr_design,$(1)) PARAMS="$(call pnr_params,$(1))" \
 	  BLACKBOXES="$(call pnr_boxes,$(1))" CUTS="$(call pnr_cuts,$(1))" \
 	  LIB_FILES="$$$$libs" \
 	  FILES="$(call pnr_files,$(1))" OUT=$$(@D)/block.v \
@@ -72,7 +79,7 @@ pnr-sta-$(1):
 	  libs=$$$$($(pnr_env) $(SYN_ORFS) print-$$$${corner}_LIB_FILES 2>/dev/null \
 	    | sed -n "s/^$$$${corner}_LIB_FILES: //p"); \
 	  mkdir -p sta_$$$$corner; \
-	  LIB_FILES="$$$$libs" DESIGN_NAME=$(call pnr_field,$(1),3) \
+	  LIB_FILES="$$$$libs" DESIGN_NAME=$(call pnr_design,$(1)) \
 	    REPORT_DIR=sta_$$$$corner SDC_FILE=$(SYN_SDC) \
 	    NETLIST=$(call pnr_result,$(1))/6_final.v \
 	    SPEF=$(call pnr_result,$(1))/6_final.spef \

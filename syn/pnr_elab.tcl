@@ -7,9 +7,12 @@
 # instance of a module named in BLACKBOXES is removed, and the nets that
 # connected it become ports of the block, which carry the same port delays as
 # the others. The rest of the block is flattened and written out for the
-# layout flow to read.
+# layout flow to read. A block below the unit (INST) is elaborated within its
+# unit, so that it gets the parameters of that instance, and is renamed to
+# DESIGN.
 
-set top $::env(TOP)
+set unit $::env(TOP)
+set top $::env(DESIGN)
 
 # Ports given as a list, through a file, because a pattern per port is slow
 proc delete_ports {ports} {
@@ -32,15 +35,33 @@ set params {}
 foreach {name value} $::env(PARAMS) {
   lappend params -G $name=$value
 }
-yosys read_slang --keep-hierarchy --top $top {*}$params -D IDS_ASAP7_MACROS \
+yosys read_slang --keep-hierarchy --top $unit {*}$params -D IDS_ASAP7_MACROS \
   -D SYNTHESIS --ignore-assertions --compat=vcs --allow-toplevel-iface-ports \
   {*}$::env(FILES)
-yosys hierarchy -top $top
+yosys hierarchy -top $unit
+
+# Instance as top
+set inst $unit
+if {$::env(INST) ne ""} {
+  set inst ""
+  foreach module [yosys tee -q -s result.string select -list-mod A:*] {
+    if {[string match "*\$$unit.$::env(INST)" $module]} {
+      set inst $module
+    }
+  }
+  if {$inst eq ""} {
+    error "pnr_elab: no instance $::env(INST) in $unit"
+  }
+}
+yosys hierarchy -top $inst
+if {$inst ne $top} {
+  yosys rename $inst $top
+}
 
 # Children to remove
 set children {}
 foreach module [yosys tee -q -s result.string select -list-mod A:*] {
-  if {[regexp "^(ids_\[a-z0-9_\]+)\\\$$top\\." $module -> base]
+  if {[regexp "^(ids_\[a-z0-9_\]+)\\\$$unit\\." $module -> base]
       && [lsearch -exact $::env(BLACKBOXES) $base] >= 0} {
     yosys blackbox $module
     lappend children $module

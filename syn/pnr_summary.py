@@ -63,7 +63,8 @@ def unrouted(path):
 
 
 def row(block, line, run):
-    top = line[2]
+    # A top given as unit.instance is laid out under the block's name
+    top = block if "." in line[2] else line[2]
     base = Path("asap7") / top / "base"
     status = read(run / "status").strip()
     if status != "done":

@@ -71,10 +71,12 @@ if {[llength $children] == 0 && [llength $::env(BLACKBOXES)] > 0} {
   error "pnr_elab: no child of $top matches $::env(BLACKBOXES)"
 }
 
-# Own logic, with the children's nets as ports
+# Own logic, with the children's nets as ports. Macros stay even where a cut
+# leaves their read data unused, so that the paths into them are kept.
 yosys hierarchy -top $top
 yosys proc
 yosys flatten
+yosys setattr -set keep 1 $top/t:fake*
 set own_ports [yosys tee -q -s result.string select -list $top/x:*]
 set cells {}
 foreach module $children {

@@ -17,8 +17,8 @@ pnr_list   = $(filter-out -,$(subst $(comma), ,$(call pnr_field,$(1),$(2))))
 pnr_files  = $(SYN_COMMON) $(abspath $(foreach s,$(call pnr_list,$(1),5), \
                $(if $(filter %.f,$(s)),$(shell cat $(s)),$(s))))
 pnr_params = $(subst =, ,$(call pnr_list,$(1),4))
-# Removed children are module names, cut nets are instance paths
-pnr_cuts   = $(foreach n,$(call pnr_list,$(1),6),$(if $(findstring .,$(n)),$(n)))
+# Removed children are module names, cuts are net paths or port patterns
+pnr_cuts   = $(foreach n,$(call pnr_list,$(1),6),$(if $(findstring .,$(n))$(findstring *,$(n)),$(n)))
 pnr_boxes  = $(filter-out $(call pnr_cuts,$(1)),$(call pnr_list,$(1),6))
 # A top given as unit.instance is laid out under the block's own name
 pnr_top    = $(call pnr_field,$(1),3)

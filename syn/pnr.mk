@@ -10,8 +10,9 @@ PNR_CORES  ?= $(JOBS)
 PNR_TARGET ?= finish
 comma      := ,
 
-# Fields of a block line: name, build, top, parameters, sources, and the
-# children removed and nets cut
+# Fields of a block line: name, build, top, parameters, sources, the children
+# removed and nets cut, and optionally the core utilization of a block whose
+# pins or macros need a larger die than its cells
 pnr_field  = $(shell awk -v block=$(1) '$$1 == block { print $$$(2) }' $(PNR_LIST))
 pnr_list   = $(filter-out -,$(subst $(comma), ,$(call pnr_field,$(1),$(2))))
 pnr_files  = $(SYN_COMMON) $(abspath $(foreach s,$(call pnr_list,$(1),5), \
@@ -27,6 +28,7 @@ pnr_inst   = $(patsubst $(call pnr_unit,$(1)).%,%,$(filter $(call pnr_unit,$(1))
 pnr_design = $(if $(call pnr_inst,$(1)),$(1),$(call pnr_top,$(1)))
 pnr_elab   = $(strip $(call pnr_inst,$(1)) $(call pnr_list,$(1),6))
 pnr_result = results/asap7/$(call pnr_design,$(1))/base
+pnr_util   = $(addprefix CORE_UTILIZATION=,$(call pnr_list,$(1),7))
 
 .PHONY: pnr pnr-sta pnr-summary pnr-force
 pnr-force:
@@ -55,7 +57,8 @@ $(PNR_DIR)/$(1)/status: pnr-force
 ifeq ($(call pnr_elab,$(1)),)
 	@cd $$(@D) && $(pnr_env) VERILOG_FILES="$(call pnr_files,$(1))" \
 	  VERILOG_TOP_PARAMS="$(call pnr_params,$(1))" NUM_CORES=$(PNR_CORES) \
-	  $(SYN_ORFS) $(PNR_TARGET) > flow.log 2>&1 || { echo flow-failed > status; exit 0; }
+	  $(SYN_ORFS) $(call pnr_util,$(1)) $(PNR_TARGET) > flow.log 2>&1 \
+	  || { echo flow-failed > status; exit 0; }
 else
 	@libs=$$$$(cd $$(@D) && $(pnr_env) $(SYN_ORFS) print-ADDITIONAL_LIBS 2>/dev/null \
 	  | sed -n 's/^ADDITIONAL_LIBS: //p'); \
@@ -67,8 +70,8 @@ else
 	  $(YOSYS) -q -l $$(@D)/elab.log -c syn/pnr_elab.tcl > /dev/null 2>&1 \
 	  || { echo elab-failed > $$(@D)/status; exit 0; }; \
 	cd $$(@D) && $(pnr_env) VERILOG_FILES=$(abspath $(PNR_DIR)/$(1))/block.v \
-	  NUM_CORES=$(PNR_CORES) \
-	  $(SYN_ORFS) $(PNR_TARGET) > flow.log 2>&1 || { echo flow-failed > status; exit 0; }
+	  NUM_CORES=$(PNR_CORES) $(SYN_ORFS) $(call pnr_util,$(1)) $(PNR_TARGET) \
+	  > flow.log 2>&1 || { echo flow-failed > status; exit 0; }
 endif
 	@[ -f $$(@D)/status ] || $(MAKE) --no-print-directory pnr-sta-$(1)
 

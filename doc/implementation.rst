@@ -32,7 +32,8 @@ the source revision (``git describe``) beside its figures, and the summary
 lists it for each unit, so figures of an older revision can be told apart.
 
 The constraints are listed below. They apply to the ports of each unit in the
-unit runs and to the ports of ``ids_top`` in the whole-design run.
+unit runs, to the ports of ``ids_top`` in the whole-design run and to the ports
+of each layout block (section 5).
 
 ======================  ========  =========================================
 Constraint              Value     Applies to
@@ -43,12 +44,17 @@ Input delay, maximum    600 ps    every input except ``clk``
 Input delay, minimum    50 ps     every input except ``clk``
 Output delay, maximum   600 ps    every output
 Output delay, minimum   50 ps     every output
-False path              --        from ``rst_n``, through ``core_rst_n``
+False path              --        from ``rst_n``, through ``core_rst_n``,
+                                  before placement only
 ======================  ========  =========================================
 
 The two resets are synchronous and each is one net of several thousand loads,
-which the flow buffers only during placement. Their paths are therefore cut
-before placement, so synthesis timing covers data pins only.
+which the flow buffers only during placement. Their paths are therefore cut in
+the timing of ``make synth``, so that it covers data pins only. The SDC applies
+the cut only when the variable ``ids_unplaced`` is set, which ``syn/sta.tcl``
+does for a netlist without parasitics. The layout flow leaves it unset, so from
+the floorplan on the resets are timed like any other input, and so is the
+post-route timing of section 5. This is the only timing exception.
 
 Note that the unit runs give every unit port the same 600 ps budget outside
 the unit. A path that leaves one unit late and enters the next one late can
@@ -199,7 +205,184 @@ unit's WNS bounds their slack from below in both builds.
 spill record sizes (``rec_beats``) to the burst address registers of the row
 spill engine, against the 600 ps input budget.
 
-5. Make targets
+5. Layout
+=========
+
+5.1 Flow
+--------
+
+``make pnr`` lays out the design block by block with the stock OpenROAD flow
+on ASAP7, from the RTL to the routed and filled layout, with the configuration
+and the SDC of ``make synth`` (``syn/orfs``). The flow reads the libraries of
+both corners of the platform (``CORNERS = WC BC``). Pins may sit on
+every track of the die edge (``PLACE_PINS_ARGS``), because the unit interfaces
+are wide. The blocks are listed in ``syn/blocks.txt``. ``PNR_BLOCKS`` names the
+blocks of a run (default all of the list), ``PNR_CORES`` the cores of each
+flow, and each block is laid out in ``build/pnr/<block>``. The source revision
+(``git describe``) and a hash of the block's source files are recorded there
+before the flow starts.
+
+After routing, OpenSTA times the routed netlist once per corner, with that
+corner's libraries, the parasitics that OpenRCX extracted and a propagated
+clock (``syn/sta.tcl``). ``syn/pnr_summary.py`` then prints one row per block
+with its cells, cell area, utilization, setup and hold WNS and TNS at both
+corners, the worst slack of the reset paths, the unrouted nets and the router's
+DRC violations. It fails on a block that has not run, a missing report, a line
+it cannot parse, any negative slack, unrouted net or DRC violation, and on a
+block whose source files have changed since its run, which it marks as stale.
+
+5.2 Constraints
+---------------
+
+The layout runs use the constraints of section 1 unchanged, at every port of
+the block. The resets are timed like any other input from the floorplan on,
+so the reset false paths of ``make synth`` do not apply, and no timing
+exception remains. Each block must end with every net routed, no router DRC
+violation and no negative setup or hold slack at either corner. A failing path
+is fixed in the RTL, never by relaxing the clock or a port budget.
+
+5.3 Blocks
+----------
+
+A block holds at most about 40,000 cells, which the flow lays out in about an
+hour within the memory of the machines used. A unit that fits is laid out
+whole. A larger unit is divided along its module hierarchy. Each large child
+becomes a block, and the unit's own logic is laid out with those children
+removed. A block that a build changes is listed once per build, and a block
+that ``SMALL`` leaves unchanged is listed once.
+
+Slang cannot blackbox a child with interface ports, and the flow cannot place
+a blackbox, so such a block is first elaborated by ``syn/pnr_elab.tcl``. It
+removes every instance of the modules named, turns the nets that connected
+them into ports of the block, drops the new ports that only pass a block input
+through and the input bits that drive nothing, and writes the flattened block
+for the flow to read. A block below its unit (``ids_mbp.u_mvp.u_direct``) is
+elaborated within the unit, so that it gets the parameters of that instance,
+and is laid out under the block's name. A cut turns an internal net into an
+input of the block, or drops the output ports that a pattern names together
+with the logic that only they use. RAM macros are always kept, so a cut never
+removes the end of a path into a macro.
+
+The units are divided as listed below, from a hierarchical synthesis of each
+unit. A module not named stays inside its parent's block, so every module that
+holds logic is in one block of each build that changes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Blocks, each build
+     - Blocks, both builds
+   * - ``ids_cmd``
+     - ``cmd`` (own logic, ``u_seq``), ``cmd_regs``, ``cmd_fetch``
+     - --
+   * - ``ids_bsr``
+     - --
+     - ``bsr`` (own logic and every child but two), ``bsr_dma``, ``bsr_list``
+   * - ``ids_cavlc``
+     - --
+     - ``cavlc`` (whole)
+   * - ``ids_cabac``
+     - ``cabac`` (own logic, ``u_engine``), ``cabac_ctx``, ``cabac_mb``,
+       ``cabac_resid``
+     - ``cabac_ctl``, ``cabac_init``, ``cabac_coef``
+   * - ``ids_ent_mux``
+     - --
+     - ``ent_mux`` (whole)
+   * - ``ids_mbp``
+     - ``mbp`` (own logic, ``u_slice``, ``u_ctl``, ``u_colw``, FIFO),
+       ``mbp_colr``, ``mbp_nbctx``, ``mbp_mvp`` (own logic, ``u_intra``),
+       ``mbp_nbr``
+     - ``mbp_out``, ``mbp_direct``, ``mbp_mvpred``
+   * - ``ids_itq``
+     - ``itq`` (own logic, FIFOs), ``itq_seq``, ``itq_scale``, ``itq_idct8``
+     - ``itq_buf``, ``itq_idct4``
+   * - ``ids_ref``
+     - ``ref`` (own logic, ``u_win``, ``u_miss``), ``ref_tag``, ``ref_data``
+     - --
+   * - ``ids_mci``
+     - ``mci`` (own logic), ``mci_seq``, ``mci_filt``, ``mci_wp``
+     - ``mci_wgt``, ``mci_rows``, ``mci_buf``
+   * - ``ids_ipr``
+     - ``ipr`` (own logic, ``u_setup``, ``u_gather``, line store, FIFOs)
+     - ``ipr_nxn``, ``ipr_mbpred``
+   * - ``ids_dbf``
+     - ``dbf`` (own logic, receive RAM), ``dbf_store``, ``dbf_edge``
+     - ``dbf_buf``, ``dbf_emit``
+   * - ``ids_axi``
+     - ``axi`` (own logic, ``u_rd``, ``u_wb``), ``axi_spill``
+     - ``axi_wr``
+
+Two blocks hold the worst paths of the whole-design runs of section 4 from end
+to end. ``cabac_loop_large`` (``syn/ids_cabac_loop.sv``) holds ``ids_bsr``,
+``ids_cabac`` and ``ids_ent_mux`` of the large build, so the bit window loop
+runs inside it from the engine's result registers through the context cache
+selection of ``ids_cabac_ctx``, the sequencers of ``ids_cabac_mb`` and
+``ids_cabac_resid``, ``ids_cabac_ctl``, the mux and the window control of
+``ids_bsr`` to the window registers. The block stays within size because the
+children off the loop are removed, the context store's reads into the cache
+registers are cut (they are laid out in ``cabac_ctx_large``), and every output
+port but the error vector is cut. ``spill_path_small``
+(``syn/ids_spill_path.sv``) holds ``ids_axi`` and ``ids_dbf`` of the small
+build without their write-back, write, buffer, edge and emit parts, so the path
+from the read response ID of ``ids_axi_rd`` to the write enables of the
+deblocking line store macros runs inside it.
+
+Some modules are larger than a block on their own, and no division along the
+hierarchy makes them fit. They are listed below with the gates of their own
+logic in a hierarchical Yosys synthesis to generic gates of the large build
+(``synth -noabc``), whose count differs from the ASAP7 cell count by a factor
+of about 0.8 to 1.5 from unit to unit.
+
+=====================  ==========  =======================================
+Module                 Gates       Content
+=====================  ==========  =======================================
+``ids_dbf_buf``        229,011     deblocking pixel buffers in flip-flops
+``ids_mci_wp``         152,347     weighted prediction datapath
+``ids_ref_tag``        99,542      reference cache tags
+``ids_mci_filt``       82,485      six-tap and bilinear filters
+``ids_itq_scale``      60,859      scaling of one 4x4 block a cycle
+``ids_mci_buf``        49,247      prediction buffer
+``ids_itq_idct8``      43,743      8x8 inverse transform
+=====================  ==========  =======================================
+
+``ids_cabac_ctx`` (38,186 ASAP7 cells in the same synthesis) and the own logic
+of ``ids_mbp_mvp`` (29,184 gates) are near the limit. These blocks stay in the
+list, so ``make pnr`` fails until they are divided in the RTL or laid out on a
+machine that holds them. The blocks of the small build's ``ids_ref`` follow
+the large build's division and have not been sized.
+
+The configuration sizes the die for 45 % utilization by standard cells. A
+block whose pins or macros need more room has its own utilization in the list.
+``spill_path_small`` has about 8,000 pins, mostly the line store write data
+from the removed buffer, and 49 macros around 11,000 cells, so it is laid out
+at 12 %.
+
+5.4 Results
+-----------
+
+The blocks laid out so far are listed below, with the figures that
+``make pnr`` printed for them. Slack is in picoseconds, setup at the slow
+corner (WC) and hold at the fast corner (BC), and the reset column gives the
+worst slack of any path from ``rst_n`` or ``core_rst_n`` at either corner.
+
+RESULTS_TABLE
+
+The other blocks of the list have not been laid out, so ``make pnr`` over the
+whole list does not pass yet.
+
+5.5 What block layout leaves out
+--------------------------------
+
+A block is timed against the port delays of section 1 at each of its ports, so
+a path that leaves one block and enters another is timed only by ``make synth``,
+before placement. The ports of a removed child or a cut take the same delays,
+so a path into or out of a removed child is split into two halves, each timed
+against its port budget. The clock tree of each block starts at its own clock
+pin, so skew between blocks is not covered. No layout of the whole design
+exists.
+
+6. Make targets
 ===============
 
 The targets are listed below. ``lint-macros`` is part of ``make lint``. The
@@ -221,6 +404,12 @@ Target                     Function
                            composition and models
 ``make synth-unit``        the whole layout flow for one block (``SYN_UNIT``,
                            ``SYN_FILES``, ``SYN_TARGET``)
+``make pnr``               layout of the blocks of ``PNR_BLOCKS`` (default all
+                           of ``syn/blocks.txt``), post-route timing at both
+                           corners, summary in ``build/pnr/summary.txt``,
+                           nonzero exit as given in section 5.1
+``make pnr-sta``           post-route timing and summary of blocks already
+                           laid out
 =========================  ======================================================
 
 Each unit is built in ``build/syn/<build>/<unit>``, where ``paths_full.txt``
@@ -229,13 +418,14 @@ synthesized at once. The summary gives cells, flip-flops, areas, macros, WNS,
 TNS and failing endpoints per unit, the three worst paths of each unit run and
 the twenty worst of the whole design.
 
-6. Limitations
+7. Limitations
 ==============
 
 The following are not done or not covered.
 
-* Timing is taken before placement, with an ideal clock and pin loads only.
-  Hold and the fast corner are checked by the layout flow only.
+* ``make synth`` times before placement, with an ideal clock and pin loads
+  only. Hold and the fast corner are checked by ``make pnr`` only, block by
+  block.
 * The whole-design run joins separately synthesized units, with no
   optimization across unit boundaries.
 * ``make synth`` fails while the ``ids_cavlc`` unit run misses its port

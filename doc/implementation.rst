@@ -361,15 +361,10 @@ at 12 %.
 5.4 Results
 -----------
 
-The blocks laid out so far are listed below, with the figures that
-``make pnr`` printed for them. Slack is in picoseconds, setup at the slow
-corner (WC) and hold at the fast corner (BC), and the reset column gives the
-worst slack of any path from ``rst_n`` or ``core_rst_n`` at either corner.
-
-RESULTS_TABLE
-
-The other blocks of the list have not been laid out, so ``make pnr`` over the
-whole list does not pass yet.
+No block of the list has completed a layout run at this revision, so
+``make pnr`` does not pass yet. The summary lists each block with the figures
+of its last run and the revision it was run on, and fails on every block that
+has not run.
 
 5.5 What block layout leaves out
 --------------------------------

@@ -599,6 +599,6 @@ The following are not done or not covered.
 * ``make synth`` fails while the ``ids_cavlc`` unit run misses its port
   budget, even where the whole design meets 3.0 ns, because the summary counts
   negative slack in every run.
-* The whole netlist has not been simulated (section 6.3). The gate-level
+* The whole netlist has not been simulated (section 7.3). The gate-level
   runs that passed have the ``ids_cavlc`` or the ``ids_cmd`` netlist inside
   the RTL design.

@@ -1336,7 +1336,7 @@ Each line gives the reason.
        netlist, the top-level test in Verilator and the reset from unknown
        values in Icarus, need 35 to 41 GiB and about 15 GiB to compile,
        judged from unit netlists by ``make gls-cost``, and were not started
-       (implementation document, section 6.3). ``make gls-unit`` passes
+       (implementation document, section 7.3). ``make gls-unit`` passes
        ``ippp-ref1`` with the ``ids_cavlc`` or the ``ids_cmd`` netlist
        inside the RTL design. No other unit netlist has been simulated, and
        no netlist has been started from unknown values.

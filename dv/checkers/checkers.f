@@ -11,8 +11,10 @@ dv/checkers/ids_bsr_chk.sv
 dv/checkers/ids_bsr_bind.sv
 dv/checkers/ids_cabac_engine_chk.sv
 dv/checkers/ids_ref_chk.sv
+dv/checkers/ids_ref_lock_chk.sv
 dv/checkers/ids_ref_miss_chk.sv
 dv/checkers/ids_mci_chk.sv
+dv/checkers/ids_mci_bank_chk.sv
 dv/checkers/ids_ipr_chk.sv
 dv/checkers/ids_dbf_chk.sv
 dv/checkers/ids_cabac_chk.sv

@@ -5,7 +5,7 @@
 MCI_TB_SRC := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_slice_if.sv \
               rtl/if/ids_mvpart_if.sv rtl/if/ids_refpix_if.sv rtl/if/ids_pred_if.sv \
               rtl/common/ids_fifo.sv rtl/common/ids_ram_1r1w.sv $(shell cat rtl/mci/mci.f) \
-              dv/checkers/ids_mci_chk.sv dv/tests/unit/mci/ids_mci_tb.sv
+              dv/checkers/ids_mci_chk.sv dv/checkers/ids_mci_bank_chk.sv dv/tests/unit/mci/ids_mci_tb.sv
 
 MCI_MODEL_SRC := $(abspath $(filter-out %ids_model_main.cpp,$(wildcard dv/model/*.cpp)))
 

@@ -6,7 +6,8 @@ REF_TB_SRC := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_mvpart_if.sv \
               rtl/if/ids_rd_if.sv rtl/if/ids_refpix_if.sv rtl/common/ids_fifo.sv \
               rtl/common/ids_ram_1r1w.sv $(shell cat rtl/ref/ref.f) \
               dv/checkers/ids_fifo_chk.sv dv/checkers/ids_fifo_bind.sv \
-              dv/checkers/ids_ref_chk.sv dv/checkers/ids_ref_miss_chk.sv dv/tests/unit/ref/ids_ref_tb.sv
+              dv/checkers/ids_ref_chk.sv dv/checkers/ids_ref_miss_chk.sv dv/checkers/ids_ref_lock_chk.sv \
+              dv/tests/unit/ref/ids_ref_tb.sv
 
 TEST_TARGETS += test-ref-large test-ref-small
 

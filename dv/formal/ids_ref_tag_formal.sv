@@ -166,7 +166,7 @@ module ids_ref_tag_formal
   end
 
   // ==========================================================================
-  // Properties
+  // Lock count of the watched line
   // ==========================================================================
   logic [ SET_W-1:0] watch_set;
   logic [ WAY_W-1:0] watch_way;
@@ -176,6 +176,9 @@ module ids_ref_tag_formal
   assign watch_way  = watch_loc[WAY_W-1:0];
   assign watch_lock = u_tag.line_lock[watch_tbank][watch_set][watch_way];
 
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
   // The data stage releases the lines of each entry once, in push order,
   // and the lines of one entry sit in four different tag banks.
   logic release_banks_apart;
@@ -230,6 +233,9 @@ module ids_ref_tag_formal
     end
   end
 
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
   always_ff @(posedge clk) begin
     if (rst_n) begin
       p_entry_banks : assert (!(queue_push && entry.use1) || entry.rb0 != entry.rb1);

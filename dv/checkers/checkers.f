@@ -27,6 +27,7 @@ dv/checkers/ids_itq_idct4_chk.sv
 dv/checkers/ids_itq_idct8_chk.sv
 dv/checkers/ids_mbp_chk.sv
 dv/checkers/ids_mbp_bind.sv
+dv/checkers/ids_mbp_out_chk.sv
 dv/checkers/ids_line_store_chk.sv
 dv/checkers/ids_axi_spill_chk.sv
 dv/checkers/ids_spill_bind.sv

@@ -1293,10 +1293,27 @@ Each line gives the reason.
        figures and read as missed whether or not a test reaches them.
    * - Bounded proofs
      - The read limit of ``ids_axi_rd`` and the ``ids_ref_miss`` fill
-       properties are proved to depth 12 only (section 9).
+       properties are proved to depth 12 only, the release order of the
+       reference cache data stage to depth 14 only, and the slice markers of
+       ``ids_mbp_out`` to depth 12 only (section 9).
+   * - Slice bank release after a concealed I slice
+     - ``formal-mci_bank-damaged`` fails (section 9). ``ids_mci`` releases
+       the bank of an I slice at its header, so concealed records of that
+       slice and its marker can still be queued when ``ids_bsr`` writes the
+       slice two on into the same bank. Such a record is then taken for a
+       record of the newer slice, and ``ids_mci`` releases a bank whose slice
+       still has partitions to come (that bank itself for the marker, the
+       other bank for a concealed partition). ``ids_bsr`` may then overwrite
+       it, and the remaining partitions read another slice's weights and
+       picture order counts. It needs a gap or a dropped slice after an I
+       slice, and a slice after it short enough that ``ids_bsr`` reaches the
+       next header before ``ids_mci`` has worked through the concealed
+       records. No test produces it, and the RTL is unchanged.
    * - Proofs not written
-     - The reference cache locking rule and the slice bank release
-       protocol have no formal proof.
+     - ``ids_mbp_ctl`` sends a marker with every bank release, and only once
+       the engine holds no result and no marker is pending. No proof covers
+       this. The ``ids_mbp_out`` and ``ids_mci`` proofs assume it, and
+       ``ids_mbp_out_chk`` checks the second half in simulation.
 
 9. Formal proofs
 ================
@@ -1305,8 +1322,10 @@ Each line gives the reason.
 and ownership rules. Each proof drives one module at its ports from a proof
 harness in ``dv/formal``, so a change inside the module leaves the harness
 valid. The harness assumes only what the module's neighbours guarantee.
-Each task has a time-out of 900 seconds, and a failed, undecided or
-timed-out task fails the target. Yosys reads immediate
+Each task runs on its own with a time-out of 900 seconds, and a failed,
+undecided or timed-out task fails the target, unless it is listed in
+``dv/tests/known_issues.txt`` as ``formal-<proof>-<task>``, in which case it
+is reported as XFAIL (section 8). Yosys reads immediate
 assertions only, so each property is also written as a concurrent assertion
 in the module's bound checker, which Verilator runs in the unit test and in
 every top-level test.
@@ -1357,6 +1376,55 @@ The property sets, their sizes and their proof methods are listed below.
        lines is made present exactly once.
      - small build, 2 location bits
      - bounded, depth 12
+   * - ``ref_lock.sby`` (``tag``)
+     - For an arbitrary watched line, the lock count of ``ids_ref_tag``
+       equals the number of beat entries pushed to the data stage and not
+       yet released that name the line. No lock is lost, taken twice or
+       left behind, and the count never wraps. A line that such an entry
+       names is never chosen for replacement. The four lines of an entry lie
+       in four different tag banks.
+     - small build
+     - unbounded, k-induction
+   * - ``ref_lock.sby`` (``data``)
+     - ``ids_ref_data`` releases lines only for an entry it holds, holds at
+       most 34 entries (the queue and its output stage), and holds none when
+       idle. Resets at any time.
+     - small build
+     - unbounded, PDR
+   * - ``ref_lock.sby`` (``order``)
+     - A watched entry, when its turn in push order comes, releases exactly
+       its own lines, each once.
+     - small build
+     - bounded, depth 14
+   * - ``ref_queue.sby`` (``depth3``, ``depth4``)
+     - The beat queue of ``ids_ref_data`` (``ids_ref_queue``) delivers a
+       tracked token at exactly the pop its position predicts. Empty and
+       room match a shadow occupancy, and nothing leaves an empty queue.
+       Resets at any time.
+     - WIDTH 4, DEPTH 3 and 4
+     - unbounded, PDR
+   * - ``mci_bank.sby`` (``clean``)
+     - A partition that reads the slice tables of ``ids_mci_wgt`` finds its
+       own slice in its bank. ``ids_mci_wgt`` releases only a bank that
+       ``ids_bsr`` wrote and that it has not released since. A bank is
+       released within 3 cycles of the header of an I slice, of the marker
+       of its slice, or of the last marker of the picture. Resets at any
+       time.
+     - both banks, 14 slices a picture
+     - unbounded, PDR
+   * - ``mci_bank.sby`` (``damaged``)
+     - The properties of ``clean``, with concealed records and dropped
+       slices. Fails (section 8).
+     - both banks, 14 slices a picture
+     - PDR, counterexample
+   * - ``mbp_out.sby``
+     - A watched marker leaves on the ``ids_mci`` partition stream after the
+       last partition of every inter result taken before it and before any
+       partition of a result taken after it, with its bank and
+       ``pic_last``. No marker and no macroblock end leaves that was not
+       taken. Resets at any time.
+     - one module, no parameters
+     - bounded, depth 12
 
 In the read path proofs the responses come only for IDs that are open at the
 subordinate, with any order, interleaving and last flag. All five clients
@@ -1367,20 +1435,129 @@ reset is tied to the port reset. In the miss table proof the tag stage
 allocates only while an entry is free, and memory returns each request's
 beats in any order between requests.
 
-``make formal JOBS=2`` passed every task, in 3 minutes 7 seconds of wall
-time on a shared machine. PDR did not converge on the read limit or the miss
-table within 500 seconds, so those two are bounded model checks of depth 12,
-run with abc bmc3. Within 12 cycles of reset the harness can grant the ninth
-request, so the first overflow is within reach, but a longer history is not.
-The FIFO, ownership, routing and progress proofs were run against planted
-faults on copies of the RTL (a FIFO read pointer that wraps early, an ID not
-marked busy at its grant, an R beat decoded to the wrong client, an AR that
-drops while waiting), and each fault was caught. The read limit and miss
-table checks were not run against planted faults.
+In the line lock proofs the window beats, fills, free miss entries, line
+presence and output backpressure are unconstrained, and resets come at any
+time. The ``tag`` task drives ``ids_ref_tag`` alone and takes from the data
+stage only that it releases a watched line while an entry naming it is held,
+and never two lines of one tag bank in one cycle. The ``data`` and
+``order`` tasks drive ``ids_ref_data`` alone and prove that release order
+from the other side, with the tag stage pushing only while the queue has
+room. Helper properties on the four pipeline stages of ``ids_ref_tag``
+(every valid stage holds lines whose tag banks follow from its row and band
+bits) make the lock count inductive, and they are proved with it. The
+checker ``ids_ref_lock_chk`` follows every line and every entry at once in
+simulation, where the proofs follow one.
 
-The locking rule of the reference cache (a locked line is not replaced) and
-the slice bank release protocol have no proof. The locking rule is checked by
-the ``ids_ref`` checker in simulation only.
+In the slice bank proofs ``ids_bsr`` writes the tables and header of slice k
+into bank k mod 2 only after ``ids_mci`` has released the bank and
+``ids_mbp`` has taken slice k - 1, so that it no longer holds slice k - 2.
+``ids_mbp`` takes a slice only after its header. The records of slice k
+reach ``ids_mci_wgt`` in order and with any stalls. They are partitions in
+bank k, none in an I slice, and then one marker in bank k once ``ids_mbp``
+has taken slice k + 1. The last marker of the picture carries ``pic_last`` once every
+slice is taken. An undamaged stream has no concealed records, so the marker
+of an I slice follows the records of the slice before directly, and
+``ids_bsr`` serves the whole next slice before it writes the header two
+on. The ``clean`` task assumes that this marker arrives first. The
+``damaged`` task adds concealed records in bank k, or in the previous bank
+when slice k was dropped, and lets only concealed records of the I slice
+itself hold its marker back. In simulation the checker ``ids_mci_bank_chk``
+tells a slice by its first macroblock address, since slices arrive in
+address order.
+
+The ``mbp_out.sby`` proof gives the ``ids_mbp`` side of that stream. Results,
+markers and backpressure on all five outputs are unconstrained, except that
+``ids_mbp_ctl`` sends a marker only while no result is offered and no marker
+is pending, and every partition of an inter result predicts from a list or
+is concealed, so that it cannot be taken for a marker. ``ids_mbp_out_chk``
+checks both assumptions and the properties in simulation, for every marker.
+
+The three checkers were added to ``dv/checkers/checkers.f`` and to the unit
+tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. On this revision
+``make test-ref-large``, ``make test-ref-small``, ``make test-mci-large``,
+``make test-mci-small`` and ``make test-mbp`` passed with them, as did the
+top-level rows ``slices``, ``weightp``, ``weightb-implicit`` and
+``bframes-spatial`` on the large build and ``bframes-temporal`` and
+``trunc-p-256`` on the small build (``dv/tests/run_top.sh --only``). The
+other top-level rows were not run with them. A copy of the RTL whose
+replacement ignores the lock failed ``a_victim_unheld`` in ``make
+test-ref-small``, and a copy whose ``ids_mci_wgt`` ends either live bank on
+a record of the other failed ``a_bank_current`` in ``make test-mci-small``,
+where the testbench's own bank check failed as well.
+
+``make formal JOBS=2`` ran every task in 4 minutes 3 seconds of wall time on
+a shared machine: 14 passed and ``formal-mci_bank-damaged`` failed as
+listed in the known issues. PDR did not converge on the read limit or the
+miss table within 500 seconds, and was stopped after a few minutes on the
+release order over the 32-entry beat queue and after 300 seconds on the
+slice markers, so those are bounded model checks, run with abc bmc3. Within
+12 cycles of reset the harness can grant the ninth request, so the first
+overflow is within reach, but a longer history is not. Within 14 cycles at
+most 13 entries enter the beat queue, so the order check never fills it,
+and ``ref_queue.sby`` proves the queue order without a bound at small
+depths. On the lock count PDR was stopped after six minutes. With the helper
+properties, k-induction closes it in under a minute.
+
+Every proof except the read limit and the miss table was run against planted
+faults on copies of the RTL, and each fault was caught. The faults are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Proof (task)
+     - Planted fault
+     - Failed property
+   * - ``fifo.sby``
+     - FIFO read pointer that wraps early
+     - token order
+   * - ``axi_rd.sby`` (``ownership``, ``routing``, ``progress``)
+     - ID not marked busy at its grant, R beat decoded to the wrong client,
+       AR that drops while waiting
+     - one per task
+   * - ``ref_lock.sby`` (``tag``)
+     - victim chosen from the rotation without looking at the lock
+     - ``p_victim_free``, step 10
+   * - ``ref_lock.sby`` (``tag``)
+     - release lost when a line is locked and released in one cycle
+     - ``p_lock_count``, step 9
+   * - ``ref_lock.sby`` (``data``, ``order``)
+     - lines released again in the cycle after the pop
+     - ``p_release_pushed``, ``p_release_lines``, step 6
+   * - ``ref_queue.sby`` (``depth4``)
+     - queue read pointer that wraps early
+     - ``p_token_order``, step 9
+   * - ``mci_bank.sby`` (``clean``)
+     - a record of either live bank ends the other one, without the check
+       that the other is the older
+     - ``p_bank_current``, step 12
+   * - ``mci_bank.sby`` (``clean``)
+     - pending release not cleared when it is sent
+     - ``p_release_taken``, step 5
+   * - ``mci_bank.sby`` (``clean``)
+     - I slice not released at its header
+     - ``p_release_bound``, step 8
+   * - ``mbp_out.sby``
+     - marker sent while a macroblock is still in hand
+     - ``p_marker_after``, step 5
+   * - ``mbp_out.sby``
+     - result taken while a marker is pending
+     - ``p_marker_before``, step 7
+
+The two ``tag`` faults were caught by the same harness run as a bounded check
+of depth 12, because the k-induction base case of depth 3 is too short to
+reach them and the induction step alone leaves the task undecided. The
+``damaged`` task fails on the unchanged RTL at step 9 of its trace, with
+this case. Slice 0 is an I slice in bank 0, and slices 1, 2 and 3 are P
+slices in banks 1, 0 and 1. ``ids_mci`` releases bank 0 at the header of
+slice 0, and concealed records of slice 0 follow. ``ids_bsr`` writes the
+header of slice 2 into bank 0 in the cycle in which one of them arrives.
+Bank 0 is now live and newer than bank 1, so the record ends slice 1 and
+bank 1 is released. ``ids_bsr`` writes slice 3 into bank 1, and the first
+partition of slice 1 reads the tables of slice 3. An earlier run found the
+fault's other form, in which the marker of slice 0 arrives in the cycle of
+the header of slice 2 and ends slice 2 in its own bank.
 
 10. Code coverage
 =================

@@ -1294,7 +1294,7 @@ Each line gives the reason.
    * - Bounded proofs
      - The read limit of ``ids_axi_rd`` and the ``ids_ref_miss`` fill
        properties are proved to depth 12 only, the release order of the
-       reference cache data stage to depth 14 only, and the slice markers of
+       reference cache data stage to depth 16 only, and the slice markers of
        ``ids_mbp_out`` to depth 12 only (section 9).
    * - Slice bank release after a concealed I slice
      - ``formal-mci_bank-damaged`` fails (section 9). ``ids_mci`` releases
@@ -1395,7 +1395,7 @@ The property sets, their sizes and their proof methods are listed below.
      - A watched entry, when its turn in push order comes, releases exactly
        its own lines, each once.
      - small build
-     - bounded, depth 14
+     - bounded, depth 16
    * - ``ref_queue.sby`` (``depth3``, ``depth4``)
      - The beat queue of ``ids_ref_data`` (``ids_ref_queue``) delivers a
        tracked token at exactly the pop its position predicts. Empty and
@@ -1485,17 +1485,18 @@ test-ref-small``, and a copy whose ``ids_mci_wgt`` ends either live bank on
 a record of the other failed ``a_bank_current`` in ``make test-mci-small``,
 where the testbench's own bank check failed as well.
 
-``make formal JOBS=2`` ran every task in 4 minutes 3 seconds of wall time on
+``make formal JOBS=2`` ran every task in 4 minutes 8 seconds of wall time on
 a shared machine: 14 passed and ``formal-mci_bank-damaged`` failed as
 listed in the known issues. PDR did not converge on the read limit or the
 miss table within 500 seconds, and was stopped after a few minutes on the
 release order over the 32-entry beat queue and after 300 seconds on the
 slice markers, so those are bounded model checks, run with abc bmc3. Within
 12 cycles of reset the harness can grant the ninth request, so the first
-overflow is within reach, but a longer history is not. Within 14 cycles at
-most 13 entries enter the beat queue, so the order check never fills it,
+overflow is within reach, but a longer history is not. Within 16 cycles at
+most 15 entries enter the beat queue, so the order check never fills it,
 and ``ref_queue.sby`` proves the queue order without a bound at small
-depths. On the lock count PDR was stopped after six minutes. With the helper
+depths. One run of the order check to depth 20 passed in 7 minutes 47
+seconds, too long for CI. On the lock count PDR was stopped after six minutes. With the helper
 properties, k-induction closes it in under a minute.
 
 Every proof except the read limit and the miss table was run against planted

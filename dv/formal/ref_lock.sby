@@ -5,7 +5,7 @@
 # task takes the data stage's release order as given and is an unbounded
 # proof by k-induction, with helper properties on the tag pipeline. The data
 # task counts entries held and is an unbounded proof by PDR. The order task
-# is a bounded check of depth 14, because PDR did not converge on the
+# is a bounded check of depth 16, because PDR did not converge on the
 # 32-entry beat queue. ref_queue.sby proves the queue order at small depths.
 
 [tasks]
@@ -18,7 +18,7 @@ tag: mode prove
 tag: depth 3
 data: mode prove
 order: mode bmc
-order: depth 14
+order: depth 16
 timeout 900
 
 [engines]

@@ -1308,7 +1308,9 @@ Each line gives the reason.
        picture order counts. It needs a gap or a dropped slice after an I
        slice, and a slice after it short enough that ``ids_bsr`` reaches the
        next header before ``ids_mci`` has worked through the concealed
-       records. No test produces it, and the RTL is unchanged.
+       records. The damaged-stream rows of the top-level sets were not run
+       with ``ids_mci_bank_chk``, so it is not known whether one of them
+       reaches it. The RTL is unchanged.
    * - Proofs not written
      - ``ids_mbp_ctl`` sends a marker with every bank release, and only once
        the engine holds no result and no marker is pending. No proof covers

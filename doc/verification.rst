@@ -1308,9 +1308,10 @@ Each line gives the reason.
        picture order counts. It needs a gap or a dropped slice after an I
        slice, and a slice after it short enough that ``ids_bsr`` reaches the
        next header before ``ids_mci`` has worked through the concealed
-       records. The damaged-stream rows of the top-level sets were not run
-       with ``ids_mci_bank_chk``, so it is not known whether one of them
-       reaches it. The RTL is unchanged.
+       records. The 37 damaged-stream rows of the top-level sets
+       (``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*`` and
+       ``sg-cabac-slice-drop``) pass with ``ids_mci_bank_chk``, so none of
+       them reaches it. The RTL is unchanged.
    * - Proofs not written
      - ``ids_mbp_ctl`` sends a marker with every bank release, and only once
        the engine holds no result and no marker is pending. No proof covers
@@ -1479,9 +1480,10 @@ tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. On this revision
 ``make test-ref-large``, ``make test-ref-small``, ``make test-mci-large``,
 ``make test-mci-small`` and ``make test-mbp`` passed with them, as did the
 top-level rows ``slices``, ``weightp``, ``weightb-implicit`` and
-``bframes-spatial`` on the large build and ``bframes-temporal`` and
-``trunc-p-256`` on the small build (``dv/tests/run_top.sh --only``). The
-other top-level rows were not run with them. A copy of the RTL whose
+``bframes-spatial`` on the large build, ``bframes-temporal`` and
+``trunc-p-256`` on the small build, and the 37 damaged-stream rows named in
+section 8 (``dv/tests/run_top.sh --only``, after ``make streams-check``).
+The other top-level rows were not run with them. A copy of the RTL whose
 replacement ignores the lock failed ``a_victim_unheld`` in ``make
 test-ref-small``, and a copy whose ``ids_mci_wgt`` ends either live bank on
 a record of the other failed ``a_bank_current`` in ``make test-mci-small``,

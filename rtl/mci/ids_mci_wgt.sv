@@ -18,7 +18,7 @@ module ids_mci_wgt
     /* verilator lint_off UNUSEDSIGNAL */
     input  ref_entry_t       tab_entry,      // slot and valid serve ids_mbp only
     input  logic             hdr_valid,
-    input  slice_hdr_t       hdr,            // weights, POCs, bank and slice type only
+    input  slice_hdr_t       hdr,            // weights, POCs and bank only
     /* verilator lint_on UNUSEDSIGNAL */
     output logic             release_valid,
     output logic             release_bank,
@@ -110,14 +110,11 @@ module ids_mci_wgt
   // ==========================================================================
   // Bank release
   // ==========================================================================
-  // A bank is live from its header until this unit is done with it. A record
-  // of the newer live bank ends the older slice, the last record of the
-  // picture ends both, and a record without prediction or concealment ends
-  // its own bank. I slices need no table and are released at once. A record
-  // of a bank that is not live comes from a slice already released, so it
-  // must not end the other bank, which may hold a newer slice.
+  // A bank is live from its header to the marker of its slice, or to the
+  // last marker of the picture. Concealed records of a slice can trail its
+  // header by any amount, also in the bank of the slice before when a slice
+  // was dropped, so no other record and no slice type ends a bank early.
   logic [1:0] live;
-  logic       older;
   logic [1:0] release_pending;
   logic       marker;
 
@@ -126,17 +123,14 @@ module ids_mci_wgt
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live            <= '0;
-      older           <= 1'b0;
       release_pending <= '0;
       release_valid   <= 1'b0;
       release_bank    <= 1'b0;
     end else begin
       logic [1:0] live_n;
       logic [1:0] pend_n;
-      logic       older_n;
-      live_n  = live;
-      pend_n  = release_pending;
-      older_n = older;
+      live_n = live;
+      pend_n = release_pending;
 
       release_valid <= 1'b0;
       if (pend_n != 2'b00) begin
@@ -145,21 +139,10 @@ module ids_mci_wgt
         pend_n[!pend_n[0]] = 1'b0;
       end
 
-      if (hdr_valid) begin
-        if (hdr.slice_type == SLICE_I) begin
-          pend_n[hdr.bank] = 1'b1;
-        end else begin
-          older_n = live_n[!hdr.bank] ? !hdr.bank : hdr.bank;
-          live_n[hdr.bank] = 1'b1;
-        end
-      end
+      if (hdr_valid) live_n[hdr.bank] = 1'b1;
 
-      if (fire) begin
-        if (live_n[!part.bank] && live_n[part.bank] && older_n == !part.bank) begin
-          live_n[!part.bank] = 1'b0;
-          pend_n[!part.bank] = 1'b1;
-        end
-        if (marker && live_n[part.bank]) begin
+      if (fire && marker) begin
+        if (live_n[part.bank]) begin
           live_n[part.bank] = 1'b0;
           pend_n[part.bank] = 1'b1;
         end
@@ -175,7 +158,6 @@ module ids_mci_wgt
       end
 
       live            <= live_n;
-      older           <= older_n;
       release_pending <= pend_n;
     end
   end

@@ -56,10 +56,7 @@ module ids_mci_bank_chk
           busy[b] <= 1'b0;
           due[b]  <= 1'b0;
         end
-        if (hdr_valid && hdr.bank == 1'(b)) begin
-          busy[b] <= 1'b1;
-          if (hdr.slice_type == SLICE_I) due[b] <= 1'b1;
-        end
+        if (hdr_valid && hdr.bank == 1'(b)) busy[b] <= 1'b1;
         if (fire && marker && part.bank == 1'(b) && held[b]) due[b] <= 1'b1;
         if (fire && part.pic_last && held[b]) due[b] <= 1'b1;
       end

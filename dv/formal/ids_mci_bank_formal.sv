@@ -88,7 +88,6 @@ module ids_mci_bank_formal
   logic                         ended;
   logic                         cursor_inter;
   logic                         cursor_stale;
-  logic                         cursor_conceal;
   logic [SLICES-1:0]            slice_i;
   logic [       1:0][NUM_W-1:0] content;
   logic [       1:0]            busy;
@@ -120,14 +119,13 @@ module ids_mci_bank_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_start) begin
-      written        <= '0;
-      taken          <= '0;
-      cursor         <= '0;
-      ended          <= 1'b0;
-      cursor_inter   <= 1'b0;
-      cursor_stale   <= 1'b0;
-      cursor_conceal <= 1'b0;
-      busy           <= '0;
+      written      <= '0;
+      taken        <= '0;
+      cursor       <= '0;
+      ended        <= 1'b0;
+      cursor_inter <= 1'b0;
+      cursor_stale <= 1'b0;
+      busy         <= '0;
     end else begin
       if (hdr_valid) begin
         written          <= written + NUM_W'(1);
@@ -138,13 +136,11 @@ module ids_mci_bank_formal
       if (mbp_take) taken <= taken + NUM_W'(1);
       if (fire) begin
         if (inter) cursor_inter <= 1'b1;
-        if (part.conceal) cursor_conceal <= 1'b1;
         if (part.conceal && part.bank != cursor_bank) cursor_stale <= 1'b1;
         if (marker && !part.pic_last) begin
-          cursor         <= cursor + NUM_W'(1);
-          cursor_inter   <= 1'b0;
-          cursor_stale   <= 1'b0;
-          cursor_conceal <= 1'b0;
+          cursor       <= cursor + NUM_W'(1);
+          cursor_inter <= 1'b0;
+          cursor_stale <= 1'b0;
         end
         if (part.pic_last) ended <= 1'b1;
       end
@@ -172,15 +168,6 @@ module ids_mci_bank_formal
       e_write_table : assume (!tab_valid || (writable && tab_bank == written[0]));
       e_write_header : assume (!hdr_valid || (writable && hdr.bank == written[0]));
       e_pic_start : assume (!pic_start || (busy == '0 && (ended || written == '0)));
-      // An I slice holds no records in an undamaged stream, so its marker
-      // directly follows the records of the slice before, and ids_bsr
-      // serves the whole next slice before it writes the header two on.
-      // Only concealed records of the I slice itself can hold its marker
-      // back that long.
-      e_marker_first :
-      assume (!hdr_valid || written < NUM_W'(2) || !slice_i[written-NUM_W'(2)]
-              || cursor > written - NUM_W'(2)
-              || (DAMAGED && cursor == written - NUM_W'(2) && cursor_conceal));
       e_take : assume (!mbp_take || (taken < written && !ended));
       if (part_valid) begin
         e_part_taken : assume (cursor < taken && !ended);
@@ -204,8 +191,8 @@ module ids_mci_bank_formal
   // ==========================================================================
   // Release bound
   // ==========================================================================
-  // A bank is due once ids_mci has everything it needs to free it: the
-  // header of an I slice, the marker of its slice, or the last marker.
+  // A bank is due once ids_mci has taken the last record of its slice: the
+  // marker of that slice, or the last marker of the picture.
   logic [1:0]      due;
   logic [1:0]      held;
   logic [1:0][3:0] wait_cycles;
@@ -220,7 +207,6 @@ module ids_mci_bank_formal
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (release_valid && release_bank == 1'(b)) due[b] <= 1'b0;
-        if (hdr_valid && hdr.bank == 1'(b) && hdr.slice_type == SLICE_I) due[b] <= 1'b1;
         if (fire && marker && part.bank == 1'(b) && held[b] && content[b] == cursor) due[b] <= 1'b1;
         if (fire && part.pic_last && held[b]) due[b] <= 1'b1;
       end

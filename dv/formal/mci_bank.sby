@@ -2,9 +2,7 @@
 # mci_bank.sby : ids_mci_wgt slice bank release
 # ============================================================================
 # Unbounded proofs by PDR. The clean task drives the records of undamaged
-# streams. The damaged task adds concealed records and dropped slices, and
-# fails: a concealed record of an I slice that reaches ids_mci after the
-# header two slices on releases a bank still in use (known issue).
+# streams. The damaged task adds concealed records and dropped slices.
 
 [tasks]
 clean

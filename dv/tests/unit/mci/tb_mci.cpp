@@ -81,7 +81,8 @@ struct Stats {
   int     positions[4][4] = {};
   int     chroma_positions[8][8] = {};
   int     mode_count[3][2] = {};  // weighting mode by single or bi
-  int     fills = 0, copies = 0, markers = 0, islices = 0;
+  int     fills = 0, copies = 0, markers = 0, islices = 0, dropped = 0;
+  int     i_bank_waits = 0;  // header held while an I slice's records are queued
   int     implicit_cases[4] = {};  // scaled, same POC, long-term, out of range
 };
 Stats stats;
@@ -361,6 +362,7 @@ struct Bench {
   int                          bank_slice[2] = {-1, -1};
   int                          bank_type[2] = {kSliceP, kSliceP};
   int                          slice_id = 0;
+  int                          last_i_wait = -1;
   int                          pending_in_slice[4096] = {};   // prediction records
   int                          records_in_slice[4096] = {};   // markers included
   uint64_t                     cycle = 0;
@@ -387,10 +389,17 @@ struct Bench {
     if (jobs.empty()) return;
     SliceJob &job = jobs.front();
     const Slice &s = job.slice;
-    // ids_mbp is taken to free a bank only once ids_mci took every record of
-    // the slice in it, markers included
-    if (bank_busy[s.bank]) return;
-    if (bank_slice[s.bank] >= 0 && records_in_slice[bank_slice[s.bank] % 4096] != 0) return;
+    // ids_mbp frees slice k when it takes slice k + 1, which has had its
+    // header by the time slice k + 2 is at the front, so only the release by
+    // ids_mci gates the bank. Records of slice k may still be queued then.
+    if (bank_busy[s.bank]) {
+      const int held = bank_slice[s.bank];
+      if (bank_type[s.bank] == kSliceI && records_in_slice[held % 4096] != 0 && held != last_i_wait) {
+        ++stats.i_bank_waits;
+        last_i_wait = held;
+      }
+      return;
+    }
     const int total = s.type == kSliceI ? 0 : s.num[0] + (s.type == kSliceB ? s.num[1] : 0);
     if (job.table_cursor < total) {
       const int l = job.table_cursor >= s.num[0];
@@ -528,9 +537,10 @@ struct Bench {
       fail("release of a bank that is not in use");
       return;
     }
-    // I slices need no table; their concealment records may still follow
-    if (bank_type[b] != kSliceI && pending_in_slice[bank_slice[b] % 4096] != 0) {
-      fail("bank released before its last partition");
+    // Every record of the slice, its marker included, has been taken
+    if (records_in_slice[bank_slice[b] % 4096] != 0) {
+      fail("bank released before the last record of its slice (type " +
+           std::to_string(bank_type[b]) + ")");
     }
     bank_busy[b] = false;
   }
@@ -698,8 +708,10 @@ struct Bench {
     return parts;
   }
 
-  // Slices of one picture; returns the number of macroblocks sent
-  int build_picture(bool mbaff, bool markers) {
+  // Slices of one picture, each closed by its marker; returns the number of
+  // macroblocks sent. Damaged pictures hold short slices, concealed I slices
+  // and dropped slices.
+  int build_picture(bool mbaff, bool damaged) {
     const int mb_count = frame.width_mbs * frame.height_mbs;
     int next_bank = 0;
     int mb = 0;
@@ -713,26 +725,42 @@ struct Bench {
     } else {
       for (int a = 0; a < mb_count; ++a) order.push_back({a % frame.width_mbs, a / frame.width_mbs});
     }
-    // Slices of an I picture are all I. Other pictures mix P and B slices,
-    // and with release markers also I slices that carry no inter record.
+    // Slices of an I picture are all I. Other pictures mix P and B slices
+    // with I slices that carry no inter record.
     const bool intra_picture = !throughput && rng() % 8 == 0;
+    int prev_bank = -1;
     while (mb < mb_count) {
       SliceJob job;
       int type = throughput || rng() % 2 ? kSliceB : kSliceP;
-      if (intra_picture || (markers && rng() % 6 == 0)) type = kSliceI;
+      if (intra_picture || (!throughput && rng() % (damaged ? 3 : 6) == 0)) type = kSliceI;
       job.slice = random_slice(next_bank, type);
       next_bank ^= 1;
-      if (type == kSliceI && rng() % 2) {
+      // ids_mbp conceals the macroblocks of a dropped slice under the context
+      // of the slice before, so their records carry that slice's bank
+      const bool dropped = damaged && prev_bank >= 0 && rng() % 4 == 0;
+      int count = std::min(mb_count - mb, throughput ? mb_count : 1 + int(rng() % (damaged ? 2 : 6)));
+      if (dropped) {
+        ++stats.dropped;
+      } else if (type == kSliceI && rng() % 2) {
         ++stats.islices;
-        jobs.push_back(job);
-        continue;
+        count = 0;
       }
       int field_pair = 0;
-      const int count = std::min(mb_count - mb, throughput ? mb_count : 1 + int(rng() % 6));
       for (int k = 0; k < count; ++k, ++mb) {
         const auto pos = order[mb];
         if (!mbaff || !(mb & 1)) field_pair = mbaff && rng() % 2;
         std::vector<Part> parts = random_mb(job.slice, mb, pos.first, pos.second, field_pair);
+        if (dropped) {
+          parts.resize(1);
+          parts[0].x4 = parts[0].y4 = 0;
+          parts[0].w4 = parts[0].h4 = 4;
+          parts[0].pred = rng() % 2;
+          parts[0].conceal = true;
+          parts[0].mv[0][0] = parts[0].mv[0][1] = 0;
+          parts[0].bank = prev_bank;
+          parts[0].mb_last = true;
+          ++(parts[0].pred ? stats.copies : stats.fills);
+        }
         MbPred pred;
         pred.mb_addr = mb;
         uint8_t model_luma[16][16] = {}, model_chroma[2][8][8] = {};
@@ -769,27 +797,17 @@ struct Bench {
         expect.push_back(pred);
         for (Part &p : parts) job.parts.push_back(p);
       }
-      if (markers) {
-        Part marker;
-        marker.pred = 0;
-        marker.bank = job.slice.bank;
-        job.parts.push_back(marker);
-        ++stats.markers;
-      }
+      Part marker;
+      marker.pred = 0;
+      marker.bank = job.slice.bank;
+      marker.mb_last = true;
+      job.parts.push_back(marker);
+      ++stats.markers;
+      prev_bank = job.slice.bank;
       jobs.push_back(job);
     }
-    // The last partition of the picture, markers aside
-    for (auto it = jobs.rbegin(); it != jobs.rend(); ++it) {
-      bool found = false;
-      for (auto p = it->parts.rbegin(); p != it->parts.rend(); ++p) {
-        if (p->pred != 0 || p->conceal) {
-          p->pic_last = true;
-          found = true;
-          break;
-        }
-      }
-      if (found) break;
-    }
+    // The marker of the last slice ends the picture
+    jobs.back().parts.back().pic_last = true;
     // Window rows in partition order, as ids_ref sends them
     for (const SliceJob &job : jobs) {
       for (const Part &p : job.parts) {
@@ -837,6 +855,8 @@ struct Bench {
     part_holding = beat_holding = false;
     bank_busy[0] = bank_busy[1] = false;
     bank_slice[0] = bank_slice[1] = -1;
+    std::fill(std::begin(pending_in_slice), std::end(pending_in_slice), 0);
+    std::fill(std::begin(records_in_slice), std::end(records_in_slice), 0);
     dut->part_valid = dut->pix_valid = dut->tab_valid = dut->hdr_valid = 0;
     for (int i = 0; i < 3; ++i) {
       step();
@@ -848,10 +868,10 @@ struct Bench {
     dut->rst_n = 1;
   }
 
-  bool run_picture(bool mbaff, bool markers) {
+  bool run_picture(bool mbaff, bool damaged) {
     dut->pic_start = 1;
     step();
-    build_picture(mbaff, markers);
+    build_picture(mbaff, damaged);
     uint64_t last_progress = cycle;
     size_t left = 0;
     while (!jobs.empty() || !part_queue.empty() || !beat_queue.empty() || !expect.empty()) {
@@ -886,15 +906,18 @@ int main(int argc, char **argv) {
   struct Phase {
     const char *name;
     int  width_mbs, height_mbs;
-    bool mbaff, markers;
+    bool mbaff, damaged;
     int  pictures;
     int  valid, ready;
   };
   const Phase phases[] = {
       {"frames", 4, 3, false, false, 40, 90, 90},
       {"MBAFF", 3, 4, true, false, 40, 80, 70},
-      {"slow inputs and output", 2, 2, false, true, 20, 30, 40},
-      {"MBAFF with markers", 2, 4, true, true, 30, 95, 95},
+      {"slow inputs and output", 2, 2, false, false, 20, 30, 40},
+      {"MBAFF, fast", 2, 4, true, false, 30, 95, 95},
+      {"damaged slices", 4, 3, false, true, 60, 90, 90},
+      {"damaged, slow output", 4, 3, false, true, 40, 100, 25},
+      {"damaged MBAFF", 2, 4, true, true, 30, 80, 60},
       {"one macroblock", 1, 1, false, false, 30, 70, 90},
       {"full rate", 5, 4, false, false, 10, 100, 100},
   };
@@ -904,7 +927,7 @@ int main(int argc, char **argv) {
     tb.ready_percent = ph.ready;
     for (int p = 0; p < ph.pictures && !tb.failures; ++p) {
       tb.new_frame(ph.width_mbs, ph.height_mbs);
-      tb.run_picture(ph.mbaff, ph.markers);
+      tb.run_picture(ph.mbaff, ph.damaged);
     }
     std::printf("  %-24s %5llu macroblocks  %8llu cycles\n", ph.name,
                 (unsigned long long)(tb.mbs - mbs0), (unsigned long long)(tb.cycle - cycle0));
@@ -943,13 +966,15 @@ int main(int argc, char **argv) {
   std::printf("ids_mci: luma positions %d/16, chroma positions %d/64, j1 in [%lld, %lld]\n", positions,
               chroma_positions, (long long)stats.j1_min, (long long)stats.j1_max);
   std::printf("ids_mci: weighting none %d/%d explicit %d/%d implicit %d/%d (single/bi), "
-              "fills %d copies %d markers %d empty I slices %d\n",
+              "fills %d copies %d markers %d empty I slices %d dropped slices %d\n",
               stats.mode_count[0][0], stats.mode_count[0][1], stats.mode_count[1][0], stats.mode_count[1][1],
               stats.mode_count[2][0], stats.mode_count[2][1], stats.fills, stats.copies, stats.markers,
-              stats.islices);
+              stats.islices, stats.dropped);
+  std::printf("ids_mci: %d headers held until an I slice's queued records were taken\n",
+              stats.i_bank_waits);
   std::printf("ids_mci: implicit weights scaled %d, same POC %d, long-term %d, out of range %d\n",
               stats.implicit_cases[0], stats.implicit_cases[1], stats.implicit_cases[2], stats.implicit_cases[3]);
-  bool covered = positions == 16 && chroma_positions == 64;
+  bool covered = positions == 16 && chroma_positions == 64 && stats.dropped > 0 && stats.i_bank_waits > 0;
   for (int k = 0; k < 4; ++k) covered = covered && stats.implicit_cases[k] > 0;
   if (tb.failures || tb.blocks == 0 || !covered) {
     std::printf("ids_mci: FAILED (%d failures)\n", tb.failures);

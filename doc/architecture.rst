@@ -205,15 +205,26 @@ Every unit boundary is a SystemVerilog interface with modports, defined in
 Slice parameters travel with the macroblock stream as a slice-start token. The
 wide part (two lists of frame entries with slot, long-term flag, POCs and explicit
 weights) is broadcast by ``ids_bsr`` into a per-unit copy of one of two banks,
-selected alternately per slice. A unit releases a bank when it consumes the next
-slice's token or the end of the picture, and ``ids_bsr`` writes a bank again only
-after ``ids_mbp`` and ``ids_mci`` have both released it. A unit therefore never
-applies the next slice's parameters to the current slice's macroblocks.
-``ids_mci`` cannot see a slice that holds no inter macroblock, so ``ids_mbp``
-sends a marker record without prediction on both partition streams when it
-releases a bank, after every partition of that slice. The last marker of a
+selected alternately per slice. ``ids_bsr`` writes a bank again only after
+``ids_mbp`` and ``ids_mci`` have both released it, so a unit never applies the
+next slice's parameters to the current slice's macroblocks. ``ids_mbp``
+releases a bank when it consumes the next slice's token or the end of the
+picture. At that point it sends a marker record without prediction on both
+partition streams, after every partition of that slice. The last marker of a
 picture carries ``pic_last``. A picture in which no slice started gets that
 marker alone, and its bank field is left undefined, because no bank is live.
+
+``ids_mci`` releases a bank when it takes the marker of the bank's slice, or
+the last marker of the picture, whatever the slice type. A marker is the last
+record of its slice. No earlier record can end a slice, because concealed
+records of a damaged slice may trail its header by any amount. When a slice
+is dropped, its concealed records even carry the bank of the slice before.
+An I slice keeps its bank until its marker too, although it reads no table.
+A queued concealed record of that slice would otherwise meet the slice two on
+in the same bank. On an undamaged stream an I slice has no records, so its
+bank is held only until its marker passes the partitions queued ahead of it
+in ``ids_mci``. ``ids_bsr`` waits for that only when it reaches the header two
+slices on before then.
 
 4.3 Commit of a macroblock
 --------------------------

@@ -1316,22 +1316,6 @@ Each line gives the reason.
        properties are proved to depth 12 only, the release order of the
        reference cache data stage to depth 16 only, and the slice markers of
        ``ids_mbp_out`` to depth 12 only (section 9).
-   * - Slice bank release after a concealed I slice
-     - ``formal-mci_bank-damaged`` fails (section 9). ``ids_mci`` releases
-       the bank of an I slice at its header, so concealed records of that
-       slice and its marker can still be queued when ``ids_bsr`` writes the
-       slice two on into the same bank. Such a record is then taken for a
-       record of the newer slice, and ``ids_mci`` releases a bank whose slice
-       still has partitions to come (that bank itself for the marker, the
-       other bank for a concealed partition). ``ids_bsr`` may then overwrite
-       it, and the remaining partitions read another slice's weights and
-       picture order counts. It needs a gap or a dropped slice after an I
-       slice, and a slice after it short enough that ``ids_bsr`` reaches the
-       next header before ``ids_mci`` has worked through the concealed
-       records. The 37 damaged-stream rows of the top-level sets
-       (``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*`` and
-       ``sg-cabac-slice-drop``) pass with ``ids_mci_bank_chk``, so none of
-       them reaches it. The RTL is unchanged.
    * - Proofs not written
      - ``ids_mbp_ctl`` sends a marker with every bank release, and only once
        the engine holds no result and no marker is pending. No proof covers
@@ -1430,16 +1414,15 @@ The property sets, their sizes and their proof methods are listed below.
      - A partition that reads the slice tables of ``ids_mci_wgt`` finds its
        own slice in its bank. ``ids_mci_wgt`` releases only a bank that
        ``ids_bsr`` wrote and that it has not released since. A bank is
-       released within 3 cycles of the header of an I slice, of the marker
-       of its slice, or of the last marker of the picture. Resets at any
-       time.
+       released within 3 cycles of the marker of its slice or of the last
+       marker of the picture. Resets at any time.
      - both banks, 14 slices a picture
      - unbounded, PDR
    * - ``mci_bank.sby`` (``damaged``)
      - The properties of ``clean``, with concealed records and dropped
-       slices. Fails (section 8).
+       slices.
      - both banks, 14 slices a picture
-     - PDR, counterexample
+     - unbounded, PDR
    * - ``mbp_out.sby``
      - A watched marker leaves on the ``ids_mci`` partition stream after the
        last partition of every inter result taken before it and before any
@@ -1478,13 +1461,10 @@ into bank k mod 2 only after ``ids_mci`` has released the bank and
 reach ``ids_mci_wgt`` in order and with any stalls. They are partitions in
 bank k, none in an I slice, and then one marker in bank k once ``ids_mbp``
 has taken slice k + 1. The last marker of the picture carries ``pic_last`` once every
-slice is taken. An undamaged stream has no concealed records, so the marker
-of an I slice follows the records of the slice before directly, and
-``ids_bsr`` serves the whole next slice before it writes the header two
-on. The ``clean`` task assumes that this marker arrives first. The
+slice is taken. Neither task bounds how late a marker arrives, so the marker
+of an I slice may come after ``ids_bsr`` has served the next slice. The
 ``damaged`` task adds concealed records in bank k, or in the previous bank
-when slice k was dropped, and lets only concealed records of the I slice
-itself hold its marker back. In simulation the checker ``ids_mci_bank_chk``
+when slice k was dropped. In simulation the checker ``ids_mci_bank_chk``
 tells a slice by its first macroblock address, since slices arrive in
 address order.
 
@@ -1524,8 +1504,7 @@ seconds, too long for CI. On the lock count PDR was stopped after six minutes. W
 properties, k-induction closes it in under a minute.
 
 Every proof except the read limit and the miss table was run against planted
-faults on copies of the RTL, and each fault was caught. The faults are
-listed below.
+faults on copies of the RTL. The faults that were caught are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1553,16 +1532,19 @@ listed below.
    * - ``ref_queue.sby`` (``depth4``)
      - queue read pointer that wraps early
      - ``p_token_order``, step 9
-   * - ``mci_bank.sby`` (``clean``)
-     - a record of either live bank ends the other one, without the check
-       that the other is the older
-     - ``p_bank_current``, step 12
-   * - ``mci_bank.sby`` (``clean``)
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
+     - the earlier release rule: an I slice released at its header, and a
+       record of the newer live bank ending the older slice
+     - ``p_bank_current``, steps 10 and 9
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
      - pending release not cleared when it is sent
-     - ``p_release_taken``, step 5
-   * - ``mci_bank.sby`` (``clean``)
-     - I slice not released at its header
-     - ``p_release_bound``, step 8
+     - ``p_release_taken``, step 7
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
+     - pending release sent for the wrong bank
+     - ``p_release_taken``, step 6
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
+     - marker of bank 1 not released
+     - ``p_release_bound``, step 17
    * - ``mbp_out.sby``
      - marker sent while a macroblock is still in hand
      - ``p_marker_after``, step 5
@@ -1572,17 +1554,27 @@ listed below.
 
 The two ``tag`` faults were caught by the same harness run as a bounded check
 of depth 12, because the k-induction base case of depth 3 is too short to
-reach them and the induction step alone leaves the task undecided. The
-``damaged`` task fails on the unchanged RTL at step 9 of its trace, with
-this case. Slice 0 is an I slice in bank 0, and slices 1, 2 and 3 are P
-slices in banks 1, 0 and 1. ``ids_mci`` releases bank 0 at the header of
-slice 0, and concealed records of slice 0 follow. ``ids_bsr`` writes the
-header of slice 2 into bank 0 in the cycle in which one of them arrives.
-Bank 0 is now live and newer than bank 1, so the record ends slice 1 and
-bank 1 is released. ``ids_bsr`` writes slice 3 into bank 1, and the first
-partition of slice 1 reads the tables of slice 3. An earlier run found the
-fault's other form, in which the marker of slice 0 arrives in the cycle of
-the header of slice 2 and ends slice 2 in its own bank.
+reach them and the induction step alone leaves the task undecided.
+
+The earlier release rule is the fault that these proofs first found. Its
+``damaged`` trace is this case. Slice 0 is an I slice in bank 0, and slices
+1, 2 and 3 are P slices in banks 1, 0 and 1. ``ids_mci`` releases bank 0 at
+the header of slice 0, and concealed records of slice 0 follow. ``ids_bsr``
+writes the header of slice 2 into bank 0 in the cycle in which one of them
+arrives. Bank 0 is now live and newer than bank 1, so the record ends slice 1
+and bank 1 is released. ``ids_bsr`` writes slice 3 into bank 1, and the first
+partition of slice 1 reads the tables of slice 3. In another form the marker
+of slice 0 arrives in the cycle of the header of slice 2 and ends slice 2 in
+its own bank. The ``clean`` task now fails on that rule as well, because it
+no longer assumes that the marker of an I slice arrives before ``ids_bsr``
+has served the next slice.
+
+Two further faults were run and not caught, because the harness cannot
+produce the case they need. A marker that releases its bank without checking
+that the bank is live passes, because the harness sends no marker in a
+picture without a slice (``e_part_taken`` admits no record before the first
+slice is taken). A last marker that does not release the other bank passes,
+because every slice before the last has had its own marker by then.
 
 10. Code coverage
 =================

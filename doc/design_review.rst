@@ -242,7 +242,9 @@ Interface Specification, section 10. Their findings are listed below. Each
 failing case names the test that shows it, the picture in decode order and
 what was expected against what was seen. Row L5 records a later change of
 the gap-entry rule of the entropy context store, whose failing case came from
-a unit test run. That change has not had a separate review.
+a unit test run. Row L6 records a later change of the slice bank release
+rule of ``ids_mci``, whose failing case came from a proof. Neither change has
+had a separate review.
 
 .. list-table::
    :header-rows: 1
@@ -344,4 +346,23 @@ a unit test run. That change has not had a separate review.
        pictures of the small build, seed 9 on the large build), with the
        ``dmg-*``, ``trunc-*``, ``spill-err-*``, ``sg-*`` and ``mbaff*`` rows
        of both builds
+     - run, all pass
+   * - L6
+     - ``ids_mci`` released the bank of an I slice at its header and let a
+       record of the newer live bank end the older slice. After a gap or a
+       dropped slice behind an I slice, concealed records of that slice
+       could still be queued when ``ids_bsr`` wrote the slice two on into
+       the same bank. Slice 0 is I in bank 0, slices 1, 2 and 3 are P in
+       banks 1, 0 and 1. A concealed record of slice 0 arrives in the cycle
+       of the header of slice 2, so it ends slice 1 and bank 1 is released.
+       ``ids_bsr`` writes slice 3 into bank 1, and the next partition of
+       slice 1 reads the weights and POCs of slice 3.
+     - high
+     - ``ids_mci`` releases a bank only at the marker of its slice or the
+       last marker of the picture, for every slice type (Architecture
+       document, section 4.2).
+     - ``formal-mci_bank-clean``, ``formal-mci_bank-damaged``,
+       ``test-mci-large``, ``test-mci-small`` (damaged phases), with the
+       ``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*`` and
+       ``sg-cabac-slice-drop`` rows
      - run, all pass

@@ -1476,25 +1476,40 @@ is concealed, so that it cannot be taken for a marker. ``ids_mbp_out_chk``
 checks both assumptions and the properties in simulation, for every marker.
 
 The three checkers were added to ``dv/checkers/checkers.f`` and to the unit
-tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. On this revision
-``make test-ref-large``, ``make test-ref-small``, ``make test-mci-large``,
-``make test-mci-small`` and ``make test-mbp`` passed with them, as did the
-top-level rows ``slices``, ``weightp``, ``weightb-implicit`` and
-``bframes-spatial`` on the large build, ``bframes-temporal`` and
-``trunc-p-256`` on the small build, and the 37 damaged-stream rows named in
-section 8 (``dv/tests/run_top.sh --only``, after ``make streams-check``).
-The other top-level rows were not run with them. A copy of the RTL whose
+tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. A copy of the RTL whose
 replacement ignores the lock failed ``a_victim_unheld`` in ``make
-test-ref-small``, and a copy whose ``ids_mci_wgt`` ends either live bank on
-a record of the other failed ``a_bank_current`` in ``make test-mci-small``,
-where the testbench's own bank check failed as well.
+test-ref-small``. With the checkers, ``make test-ref-large`` and ``make
+test-ref-small`` passed on the revision before the release rule of
+``ids_mci_wgt`` became the marker rule, and were not run after it, since that
+change touches ``ids_mci_wgt`` alone.
 
-``make formal JOBS=2`` ran every task in 4 minutes 8 seconds of wall time on
-a shared machine: 14 passed and ``formal-mci_bank-damaged`` failed as
-listed in the known issues. PDR did not converge on the read limit or the
-miss table within 500 seconds, and was stopped after a few minutes on the
-release order over the 32-entry beat queue and after 300 seconds on the
-slice markers, so those are bounded model checks, run with abc bmc3. Within
+The ``ids_mci`` unit test closes every slice with its marker, as ``ids_mbp``
+does, and lets ``ids_bsr`` write a bank as soon as ``ids_mci`` has released it,
+while records of the slice before may still be queued. Its damaged pictures
+hold slices of one or two macroblocks, I slices of concealed records, and
+dropped slices whose concealed records carry the bank of the slice before.
+The test fails unless at least one header waited for the queued records of
+an I slice (202 did in the large build, 254 in the small). A copy with the
+earlier release rule failed the testbench's bank check in its first picture
+in ``make test-mci-small``. With that check waived for I slices, it failed
+``a_bank_current`` in the second phase.
+
+With the marker rule, ``make test-mci-large``, ``make test-mci-small``,
+``make test-mbp`` and ``make lint`` passed. So did eight top-level rows
+(``weightp``, ``weightb-implicit``, ``weightb-implicit-s4``,
+``weightb-implicit-s5``, ``bframes-spatial``, ``bframes-spatial-s2`` and
+``bframes-cavlc`` on the large build, ``bframes-temporal`` on the small build)
+and the 37 damaged-stream rows (``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*`` and
+``sg-cabac-slice-drop``, each on the build its row names), run by
+``dv/tests/run_top.sh --only`` after ``make streams-check``. The other
+top-level rows were not run with this rule.
+
+``make formal JOBS=2`` ran every task in 10 minutes of wall time on a heavily
+loaded shared machine, and all 15 passed. PDR did not converge on the read
+limit or the miss table within 500 seconds, and was stopped after a few
+minutes on the release order over the 32-entry beat queue and after 300
+seconds on the slice markers, so those are bounded model checks, run with
+abc bmc3. Within
 12 cycles of reset the harness can grant the ninth request, so the first
 overflow is within reach, but a longer history is not. Within 16 cycles at
 most 15 entries enter the beat queue, so the order check never fills it,

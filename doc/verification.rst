@@ -1409,26 +1409,14 @@ Each line gives the reason.
        figures and read as missed whether or not a test reaches them.
    * - Bounded proofs
      - The read limit of ``ids_axi_rd`` and the ``ids_ref_miss`` fill
-       properties are proved to depth 12 only (section 9).
+       properties are proved to depth 12 only, the release order of the
+       reference cache data stage to depth 16 only, and the slice markers of
+       ``ids_mbp_out`` to depth 12 only (section 9).
    * - Proofs not written
-     - The reference cache locking rule and the slice bank release
-       protocol have no formal proof.
-   * - Slices behind a slice moved forward
-     - Every ``dmg-leap`` and ``sg-slice-leap`` row fails on both builds
-       with a hang. When a slice whose first_mb_in_slice was moved forward
-       fails in its first macroblock and a later slice of the picture starts
-       below that address, the block stops at the failing macroblock, with
-       no AXI transfer and no interrupt for 100,000 cycles, where the model
-       drops the later slice and conceals up to the next slice it takes.
-       The stop position is read from the co-located records written (one
-       per macroblock). In ``dmg-leap-cabac-7`` the first damaged picture,
-       whose dropped slice is its last, completes with the model's status
-       record, and the next picture stops before its first macroblock, also
-       when that picture is left undamaged. With the slices at 48 and 64
-       removed from the ``sg-slice-leap-cavlc`` stream, so that only the
-       moved slice fails and the slice at 80 follows, the small build
-       decodes it with the model's frames and status records in one run,
-       which points at the slices to be dropped as the trigger.
+     - ``ids_mbp_ctl`` sends a marker with every bank release, and only once
+       the engine holds no result and no marker is pending. No proof covers
+       this. The ``ids_mbp_out`` and ``ids_mci`` proofs assume it, and
+       ``ids_mbp_out_chk`` checks the second half in simulation.
 
 9. Formal proofs
 ================
@@ -1437,8 +1425,10 @@ Each line gives the reason.
 and ownership rules. Each proof drives one module at its ports from a proof
 harness in ``dv/formal``, so a change inside the module leaves the harness
 valid. The harness assumes only what the module's neighbours guarantee.
-Each task has a time-out of 900 seconds, and a failed, undecided or
-timed-out task fails the target. Yosys reads immediate
+Each task runs on its own with a time-out of 900 seconds, and a failed,
+undecided or timed-out task fails the target, unless it is listed in
+``dv/tests/known_issues.txt`` as ``formal-<proof>-<task>``, in which case it
+is reported as XFAIL (section 8). Yosys reads immediate
 assertions only, so each property is also written as a concurrent assertion
 in the module's bound checker, which Verilator runs in the unit test and in
 every top-level test.
@@ -1489,6 +1479,54 @@ The property sets, their sizes and their proof methods are listed below.
        lines is made present exactly once.
      - small build, 2 location bits
      - bounded, depth 12
+   * - ``ref_lock.sby`` (``tag``)
+     - For an arbitrary watched line, the lock count of ``ids_ref_tag``
+       equals the number of beat entries pushed to the data stage and not
+       yet released that name the line. No lock is lost, taken twice or
+       left behind, and the count never wraps. A line that such an entry
+       names is never chosen for replacement. The four lines of an entry lie
+       in four different tag banks.
+     - small build
+     - unbounded, k-induction
+   * - ``ref_lock.sby`` (``data``)
+     - ``ids_ref_data`` releases lines only for an entry it holds, holds at
+       most 34 entries (the queue and its output stage), and holds none when
+       idle. Resets at any time.
+     - small build
+     - unbounded, PDR
+   * - ``ref_lock.sby`` (``order``)
+     - A watched entry, when its turn in push order comes, releases exactly
+       its own lines, each once.
+     - small build
+     - bounded, depth 16
+   * - ``ref_queue.sby`` (``depth3``, ``depth4``)
+     - The beat queue of ``ids_ref_data`` (``ids_ref_queue``) delivers a
+       tracked token at exactly the pop its position predicts. Empty and
+       room match a shadow occupancy, and nothing leaves an empty queue.
+       Resets at any time.
+     - WIDTH 4, DEPTH 3 and 4
+     - unbounded, PDR
+   * - ``mci_bank.sby`` (``clean``)
+     - A partition that reads the slice tables of ``ids_mci_wgt`` finds its
+       own slice in its bank. ``ids_mci_wgt`` releases only a bank that
+       ``ids_bsr`` wrote and that it has not released since. A bank is
+       released within 3 cycles of the marker of its slice or of the last
+       marker of the picture. Resets at any time.
+     - both banks, 14 slices a picture
+     - unbounded, PDR
+   * - ``mci_bank.sby`` (``damaged``)
+     - The properties of ``clean``, with concealed records and dropped
+       slices.
+     - both banks, 14 slices a picture
+     - unbounded, PDR
+   * - ``mbp_out.sby``
+     - A watched marker leaves on the ``ids_mci`` partition stream after the
+       last partition of every inter result taken before it and before any
+       partition of a result taken after it, with its bank and
+       ``pic_last``. No marker and no macroblock end leaves that was not
+       taken. Resets at any time.
+     - one module, no parameters
+     - bounded, depth 12
 
 In the read path proofs the responses come only for IDs that are open at the
 subordinate, with any order, interleaving and last flag. All five clients
@@ -1499,20 +1537,155 @@ reset is tied to the port reset. In the miss table proof the tag stage
 allocates only while an entry is free, and memory returns each request's
 beats in any order between requests.
 
-``make formal JOBS=2`` passed every task, in 3 minutes 7 seconds of wall
-time on a shared machine. PDR did not converge on the read limit or the miss
-table within 500 seconds, so those two are bounded model checks of depth 12,
-run with abc bmc3. Within 12 cycles of reset the harness can grant the ninth
-request, so the first overflow is within reach, but a longer history is not.
-The FIFO, ownership, routing and progress proofs were run against planted
-faults on copies of the RTL (a FIFO read pointer that wraps early, an ID not
-marked busy at its grant, an R beat decoded to the wrong client, an AR that
-drops while waiting), and each fault was caught. The read limit and miss
-table checks were not run against planted faults.
+In the line lock proofs the window beats, fills, free miss entries, line
+presence and output backpressure are unconstrained, and resets come at any
+time. The ``tag`` task drives ``ids_ref_tag`` alone and takes from the data
+stage only that it releases a watched line while an entry naming it is held,
+and never two lines of one tag bank in one cycle. The ``data`` and
+``order`` tasks drive ``ids_ref_data`` alone and prove that release order
+from the other side, with the tag stage pushing only while the queue has
+room. Helper properties on the four pipeline stages of ``ids_ref_tag``
+(every valid stage holds lines whose tag banks follow from its row and band
+bits) make the lock count inductive, and they are proved with it. The
+checker ``ids_ref_lock_chk`` follows every line and every entry at once in
+simulation, where the proofs follow one.
 
-The locking rule of the reference cache (a locked line is not replaced) and
-the slice bank release protocol have no proof. The locking rule is checked by
-the ``ids_ref`` checker in simulation only.
+In the slice bank proofs ``ids_bsr`` writes the tables and header of slice k
+into bank k mod 2 only after ``ids_mci`` has released the bank and
+``ids_mbp`` has taken slice k - 1, so that it no longer holds slice k - 2.
+``ids_mbp`` takes a slice only after its header. The records of slice k
+reach ``ids_mci_wgt`` in order and with any stalls. They are partitions in
+bank k, none in an I slice, and then one marker in bank k once ``ids_mbp``
+has taken slice k + 1. The last marker of the picture carries ``pic_last`` once every
+slice is taken. Neither task bounds how late a marker arrives, so the marker
+of an I slice may come after ``ids_bsr`` has served the next slice. The
+``damaged`` task adds concealed records in bank k, or in the previous bank
+when slice k was dropped. In simulation the checker ``ids_mci_bank_chk``
+tells a slice by its first macroblock address, since slices arrive in
+address order.
+
+The ``mbp_out.sby`` proof gives the ``ids_mbp`` side of that stream. Results,
+markers and backpressure on all five outputs are unconstrained, except that
+``ids_mbp_ctl`` sends a marker only while no result is offered and no marker
+is pending, and every partition of an inter result predicts from a list or
+is concealed, so that it cannot be taken for a marker. ``ids_mbp_out_chk``
+checks both assumptions and the properties in simulation, for every marker.
+
+The three checkers were added to ``dv/checkers/checkers.f`` and to the unit
+tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. A copy of the RTL whose
+replacement ignores the lock failed ``a_victim_unheld`` in ``make
+test-ref-small``. With the checkers, ``make test-ref-large`` and ``make
+test-ref-small`` passed on the revision before the release rule of
+``ids_mci_wgt`` became the marker rule, and were not run after it, since that
+change touches ``ids_mci_wgt`` alone.
+
+The ``ids_mci`` unit test closes every slice with its marker, as ``ids_mbp``
+does, and lets ``ids_bsr`` write a bank as soon as ``ids_mci`` has released it,
+while records of the slice before may still be queued. Its damaged pictures
+hold slices of one or two macroblocks, I slices of concealed records, and
+dropped slices whose concealed records carry the bank of the slice before.
+The test fails unless at least one header waited for the queued records of
+an I slice (202 did in the large build, 254 in the small). A copy with the
+earlier release rule failed the testbench's bank check in its first picture
+in ``make test-mci-small``. With that check waived for I slices, it failed
+``a_bank_current`` in the second phase.
+
+With the marker rule, ``make test-mci-large``, ``make test-mci-small``,
+``make test-mbp`` and ``make lint`` passed. So did eight top-level rows
+(``weightp``, ``weightb-implicit``, ``weightb-implicit-s4``,
+``weightb-implicit-s5``, ``bframes-spatial``, ``bframes-spatial-s2`` and
+``bframes-cavlc`` on the large build, ``bframes-temporal`` on the small build)
+and the 37 damaged-stream rows (``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*`` and
+``sg-cabac-slice-drop``, each on the build its row names), run by
+``dv/tests/run_top.sh --only`` after ``make streams-check``. The other
+top-level rows were not run with this rule.
+
+``make formal JOBS=2`` ran every task in 10 minutes of wall time on a heavily
+loaded shared machine, and all 15 passed. PDR did not converge on the read
+limit or the miss table within 500 seconds, and was stopped after a few
+minutes on the release order over the 32-entry beat queue and after 300
+seconds on the slice markers, so those are bounded model checks, run with
+abc bmc3. Within
+12 cycles of reset the harness can grant the ninth request, so the first
+overflow is within reach, but a longer history is not. Within 16 cycles at
+most 15 entries enter the beat queue, so the order check never fills it,
+and ``ref_queue.sby`` proves the queue order without a bound at small
+depths. One run of the order check to depth 20 passed in 7 minutes 47
+seconds, too long for CI. On the lock count PDR was stopped after six minutes. With the helper
+properties, k-induction closes it in under a minute.
+
+Every proof except the read limit and the miss table was run against planted
+faults on copies of the RTL. The faults that were caught are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Proof (task)
+     - Planted fault
+     - Failed property
+   * - ``fifo.sby``
+     - FIFO read pointer that wraps early
+     - token order
+   * - ``axi_rd.sby`` (``ownership``, ``routing``, ``progress``)
+     - ID not marked busy at its grant, R beat decoded to the wrong client,
+       AR that drops while waiting
+     - one per task
+   * - ``ref_lock.sby`` (``tag``)
+     - victim chosen from the rotation without looking at the lock
+     - ``p_victim_free``, step 10
+   * - ``ref_lock.sby`` (``tag``)
+     - release lost when a line is locked and released in one cycle
+     - ``p_lock_count``, step 9
+   * - ``ref_lock.sby`` (``data``, ``order``)
+     - lines released again in the cycle after the pop
+     - ``p_release_pushed``, ``p_release_lines``, step 6
+   * - ``ref_queue.sby`` (``depth4``)
+     - queue read pointer that wraps early
+     - ``p_token_order``, step 9
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
+     - the earlier release rule: an I slice released at its header, and a
+       record of the newer live bank ending the older slice
+     - ``p_bank_current``, steps 10 and 9
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
+     - pending release not cleared when it is sent
+     - ``p_release_taken``, step 7
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
+     - pending release sent for the wrong bank
+     - ``p_release_taken``, step 6
+   * - ``mci_bank.sby`` (``clean``, ``damaged``)
+     - marker of bank 1 not released
+     - ``p_release_bound``, step 17
+   * - ``mbp_out.sby``
+     - marker sent while a macroblock is still in hand
+     - ``p_marker_after``, step 5
+   * - ``mbp_out.sby``
+     - result taken while a marker is pending
+     - ``p_marker_before``, step 7
+
+The two ``tag`` faults were caught by the same harness run as a bounded check
+of depth 12, because the k-induction base case of depth 3 is too short to
+reach them and the induction step alone leaves the task undecided.
+
+The earlier release rule is the fault that these proofs first found. Its
+``damaged`` trace is this case. Slice 0 is an I slice in bank 0, and slices
+1, 2 and 3 are P slices in banks 1, 0 and 1. ``ids_mci`` releases bank 0 at
+the header of slice 0, and concealed records of slice 0 follow. ``ids_bsr``
+writes the header of slice 2 into bank 0 in the cycle in which one of them
+arrives. Bank 0 is now live and newer than bank 1, so the record ends slice 1
+and bank 1 is released. ``ids_bsr`` writes slice 3 into bank 1, and the first
+partition of slice 1 reads the tables of slice 3. In another form the marker
+of slice 0 arrives in the cycle of the header of slice 2 and ends slice 2 in
+its own bank. The ``clean`` task now fails on that rule as well, because it
+no longer assumes that the marker of an I slice arrives before ``ids_bsr``
+has served the next slice.
+
+Two further faults were run and not caught, because the harness cannot
+produce the case they need. A marker that releases its bank without checking
+that the bank is live passes, because the harness sends no marker in a
+picture without a slice (``e_part_taken`` admits no record before the first
+slice is taken). A last marker that does not release the other bank passes,
+because every slice before the last has had its own marker by then.
 
 10. Code coverage
 =================

@@ -11,8 +11,10 @@ dv/checkers/ids_bsr_chk.sv
 dv/checkers/ids_bsr_bind.sv
 dv/checkers/ids_cabac_engine_chk.sv
 dv/checkers/ids_ref_chk.sv
+dv/checkers/ids_ref_lock_chk.sv
 dv/checkers/ids_ref_miss_chk.sv
 dv/checkers/ids_mci_chk.sv
+dv/checkers/ids_mci_bank_chk.sv
 dv/checkers/ids_ipr_chk.sv
 dv/checkers/ids_dbf_chk.sv
 dv/checkers/ids_cabac_chk.sv
@@ -25,6 +27,7 @@ dv/checkers/ids_itq_idct4_chk.sv
 dv/checkers/ids_itq_idct8_chk.sv
 dv/checkers/ids_mbp_chk.sv
 dv/checkers/ids_mbp_bind.sv
+dv/checkers/ids_mbp_out_chk.sv
 dv/checkers/ids_line_store_chk.sv
 dv/checkers/ids_axi_spill_chk.sv
 dv/checkers/ids_spill_bind.sv

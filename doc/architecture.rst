@@ -546,12 +546,14 @@ The data RAM is therefore sixteen banks of one 16-byte word each, four row banks
 by four word banks. A bank holds word w of the lines whose row falls in its row
 bank, 128 words deep in the large build and 32 in the small build. A beat reads
 three words of each of its two rows, so six banks in one cycle, while a fill
-writes one word a cycle through the second port. Every pair of banks is read
-together by some beat, because any two of the four word banks lie in three
-consecutive words and any two row banks hold rows y and y+1 or y and y+2.
-Fewer and deeper banks would therefore halve the row rate of some windows, so
-the small build keeps sixteen banks of 4,096 bits and builds each one from
-macro tiles, as the large build does (section 6.7).
+writes one word a cycle through the second port. The small build keeps the
+same sixteen banks of 4,096 bits and builds each one from three macro tiles,
+as the large build does (section 6.7). A two-row beat needs at most two words
+of each row, because its rows are at most 13 bytes wide, so the banks of two
+different row banks that lie two words apart are never needed in one cycle.
+Two such banks could share one macro of 64 words (eight banks and 16 tiles in
+place of 48) if a two-row beat read only the words it needs. The data stage
+reads three words of each row, so this pairing is not built.
 
 6.3 Line stores and spill
 -------------------------

@@ -366,3 +366,76 @@ had a separate review.
        ``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*`` and
        ``sg-cabac-slice-drop`` rows
      - run, all pass
+
+5. Review of the cache banks and the gap-entry rule
+===================================================
+
+The small build's cache banks in macro tiles, the 1R1W wrapper threshold of
+4,096 bits, the gap-entry rule for every picture width and the shared
+temporal scaling table were reviewed from the architecture, implementation and
+interface documents alone. The findings are listed below. R1 concerns a rule
+older than these changes, which the review of the gap-entry rule brought out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R1
+     - A slice whose first_mb_in_slice was moved forward fails in its first
+       macroblock, and a later slice starts below that address. In a 16x8
+       picture slice A decodes macroblocks 0 to 31, slice X is moved to 80
+       and cut after its header, and the intact slice C starts at 48.
+       ``ids_mbp`` conceals 32 to 79 when X starts and drops C, but both
+       entropy decoders compare C only with the last decoded macroblock
+       (31), parse it and commit its residual slots, which ``ids_mbp``
+       never reads. The residual buffer fills and the picture hangs.
+       ``sg-slice-leap-cavlc``, picture 2: no AXI transfer and no interrupt
+       for 100,000 cycles at macroblock 72, where ERR_FLAGS 0x105,
+       CONCEALED 48 and SLICE_COUNT 4 are expected.
+     - high
+     - The Interface Specification, section 10.2, defines the decoding
+       position as the first macroblock of the last slice taken or the
+       macroblock after the last one decoded, whichever is later. Both
+       entropy decoders move their position to the first macroblock of
+       every slice they take, so they drop the same slices as ``ids_mbp``
+       and the reference model.
+     - ``sg-slice-leap-cavlc``, ``sg-slice-leap-cabac`` and the ten
+       ``dmg-leap-*`` rows (narrow, spilling and MBAFF pictures, CAVLC and
+       CABAC, both builds), with ``dmg-retry-*`` for a slice that starts
+       exactly at the failed macroblock
+     - run, all pass
+   * - R2
+     - The implementation document still gave the small build's
+       ``ids_ref`` with 78,041 flip-flops and no macros, ``ids_bsr`` without
+       macros and the whole-design figures of the old mapping, although the
+       wrapper table now puts 48 tiles in the small ``ids_ref`` and 3 in
+       ``ids_bsr``. No synthesis, macro lint or macro simulation had been run
+       on the new mapping.
+     - medium
+     - ``make synth`` was run again for the small build's ``ids_ref`` and
+       ``ids_bsr`` and the tables were replaced. The whole-design runs of
+       both builds and the large build's ``ids_bsr`` were not run again on
+       this revision, which the implementation document says. The flip-flop
+       arrays over 2,048 bits are listed with their reasons (Architecture
+       document, section 6.7).
+     - ``make synth SYN_UNITS="ref bsr" BUILDS=small``, ``make lint``
+       (macro path), ``test-ref-small`` on the macro models, small rows of
+       ``make test-top-macros``
+     - unit runs meet 3.0 ns; whole-design runs not repeated
+   * - R3
+     - The reason given for keeping sixteen banks in the small build was
+       false. A two-row beat needs at most two words of each row, so bank
+       (0, 0) and bank (1, 2) are never needed together, and pairing such
+       banks gives eight banks of 64 words in 16 tiles in place of 48.
+     - low
+     - The reason is corrected in the Architecture document, section 6.2.
+       The pairing needs a data stage that reads only the words a beat
+       needs and is not built, so the small build keeps 48 tiles.
+     - none, no change of function
+     - not built

@@ -1323,14 +1323,22 @@ Each line gives the reason.
        element other than an mvd pair still takes a cycle of its own, which
        dominates where blocks carry few coefficients.
    * - Timing closure
-     - ``make synth`` meets 3.0 ns in every unit run and in both whole
-       designs (large build +236.5 ps, small build +511.4 ps), before
-       placement with ideal clocks and pin loads. Placement and routing
-       (``make pnr``) and the gate-level run from X, which a release needs,
-       have not been run. Only the CABAC arithmetic engine has been routed
-       (``make synth-unit``). The ``ids_dbf`` and ``ids_mci`` netlists
-       predate two changes that alter no logic (implementation document,
-       section 3).
+     - ``make synth`` met 3.0 ns in every unit run and in both whole designs
+       (large build +236.5 ps, small build +511.4 ps) before placement, on
+       the revision before the 4,096-bit wrapper threshold. On this
+       revision only the small build's ``ids_ref`` and ``ids_bsr`` were
+       synthesized again (+186.4 ps and +1,251.4 ps), and neither whole
+       design was timed again. ``make pnr`` does not pass. Its block list
+       holds 81 blocks, and no block was routed to the end on this
+       revision. The CABAC bit window loop block (``cabac_loop_large``)
+       missed 3.0 ns by 1.26 ps after global routing, from the engine's
+       ``rsp_bin1`` to ``u_window.dist_q`` in about 40 logic levels. Seven
+       modules hold more own logic than one block of about 40,000 cells
+       (``ids_dbf_buf``, ``ids_mci_wp``, the large build's ``ids_ref_tag``,
+       ``ids_mci_filt``, ``ids_itq_scale``, ``ids_mci_buf`` and
+       ``ids_itq_idct8``) and need a split of their RTL (implementation
+       document, section 5). Only the CABAC arithmetic engine has been
+       routed, on an earlier revision.
    * - Gate-level runs
      - ``make gls`` has not passed. Its two runs on the whole large-build
        netlist, the top-level test in Verilator and the reset from unknown
@@ -1345,7 +1353,8 @@ Each line gives the reason.
        worked cases through the architecture and interface documents only.
        It did not read the RTL, so its failing cases name the symptom at
        the ports and checkers, not the cause. L1 and L2 were fixed in the
-       RTL and L4 in the model.
+       RTL and L4 in the model. The review of section 5 (R1 to R3) did
+       not read the RTL either, and R1 was fixed in both entropy decoders.
    * - Mutants
      - ``make mutants`` runs in CI over every unit. The table holds 31 rows:
        M02, M09, M14 and M21 left it because their lines are gone

@@ -391,6 +391,25 @@ No block of the list has completed a layout run at this revision, so
 of its last run and the revision it was run on, and fails on every block that
 has not run.
 
+The stage reports of the flow give the partial figures below for the CABAC
+loop block (``cabac_loop_large``, 19,091 cells after synthesis, run on the
+source of revision ``3c5e7c0``, whose ``ids_cabac_ctl`` predates the decoding
+position rule of the Interface Specification, section 10.2). The worst path
+runs from the engine's result register (``u_cabac.rsp_bin1``) to the stop-bit
+distance of the bit window (``u_bsr.u_window.dist_q``) through about 40 logic
+levels.
+
+=========================  ============  ==========
+Stage                      Setup WNS     Hold WNS
+=========================  ============  ==========
+Detailed placement         -68.8 ps      --
+Clock tree synthesis       +3.85 ps      --
+Global routing             -1.26 ps      +0.34 ps
+=========================  ============  ==========
+
+The ``spill_path_small`` block and the ``ids_cavlc`` unit were stopped in
+placement and global routing to free the machine.
+
 5.5 What block layout leaves out
 --------------------------------
 

@@ -71,9 +71,13 @@ says otherwise.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not done yet: CAVLC does not reach about one coefficient per cycle, and
-placement and routing of the whole design, which a release needs, have not
-been run. The full list is in `doc/verification.rst`, section 8.
+Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
+of the design (`make pnr`) has its flow, block list and summary but no block
+routed to the end, and seven modules are larger than one layout block; the
+gate-level runs of the whole netlist (`make gls`) need more memory than this
+machine has and have not run; the harness seed sweep of the B, direct,
+weighting and MBAFF rows has run in part. A release needs the first three. The
+full list is in `doc/verification.rst`, section 8.
 
 ## Measured results
 
@@ -98,9 +102,12 @@ measured alone.
 | Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.60 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
-| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +511.4 ps, worst path `ids_axi` read ID to the `ids_dbf` line store macros; 1,687,334 cells, 217,089 um2 of cells and 95 macros (10,051 um2) | `make synth` |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +236.5 ps, worst path the CABAC engine to bit window loop; 1,533,141 cells, 189,284 um2 of cells and 165 macros (45,223 um2) | `make synth` |
-| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +252.7 ps (large), `ids_axi` +277.6 ps (small), `ids_cavlc` +311.4 ps | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +511.4 ps, 1,687,334 cells, 95 macros (earlier revision, before the small build's cache banks moved into macros) | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +236.5 ps, worst path the CABAC engine to bit window loop; 1,533,141 cells, 165 macros (earlier revision, before the 4,096-bit wrapper threshold) | `make synth` |
+| Small build `ids_ref` unit at 3.0 ns, each port given 600 ps outside the unit | no negative slack | +186.4 ps; 121,580 cells (464,356 with the cache in flip-flops), 10,457 flops, 48 macros | `make synth SYN_UNITS=ref BUILDS=small` |
+| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_ref` +186.4 ps (small), `ids_cabac` +252.7 ps (large), `ids_cavlc` +311.4 ps; only the small build's `ids_ref` and `ids_bsr` were synthesized on this revision, and `ids_cavlc`, `ids_cabac`, `ids_mbp` and `ids_mci` have changed since their runs | `make synth` |
+| CABAC loop layout block, ASAP7, 3.0 ns | no negative slack after routing | -1.26 ps setup, +0.34 ps hold after global routing; detailed routing not finished | `make pnr PNR_BLOCKS=cabac_loop_large` |
+| Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each | `make gls-unit` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 
 The sets below were run on this revision by the make targets named.

@@ -129,11 +129,16 @@ separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
 unit. ``build/syn/summary.txt`` lists the source revision of each unit
-netlist. Every unit netlist was synthesized from RTL identical to this
-revision's, except the large build's ``ids_bsr`` (below) and two that differ
-in no logic: ``ids_dbf`` was synthesized before its edge filter pipeline moved
-into the file ``ids_dbf_edge.sv``, and ``ids_mci`` before the slice header
-gained the ``no_reference`` field, which ``ids_mci`` does not use.
+netlist. The netlists were synthesized on earlier revisions. Since then the
+RTL of four units has changed in logic and was not synthesized again:
+``ids_cavlc`` and ``ids_cabac`` (the decoding position of the Interface
+Specification, section 10.2), ``ids_mbp`` (gap entries in every picture width
+and the shared temporal scaling functions) and ``ids_mci`` (the shared
+temporal scaling functions and the bank release on the slice marker). Two
+netlists also predate changes without logic: ``ids_dbf`` was synthesized
+before its edge filter pipeline moved into the file ``ids_dbf_edge.sv``, and
+``ids_mci`` before the slice header gained the ``no_reference`` field, which
+``ids_mci`` does not use.
 
 The large build's ``ids_bsr`` row and both ``ids_top`` rows are older than the
 1R1W threshold of 4,096 bits (section 2) and have not been run again. They

@@ -37,8 +37,9 @@ pnr-force:
 # One block
 # ----------------------------------------------------------------------------
 # The flow runs from the RTL to the routed and filled layout in the block's own
-# folder. Its revision and a hash of its source files are recorded first, so
-# the summary can tell a result of older RTL. A block below its unit, or with
+# folder. Its revision and a hash of its source files are recorded first, the
+# files named from the repository root, so the summary can tell a result of
+# older RTL in whichever clone it runs. A block below its unit, or with
 # removed children or cuts, is first elaborated by pnr_elab.tcl, which turns
 # their nets into block ports, and the flow reads that source. The post-route timing runs once per corner with that
 # corner's libraries and the extracted parasitics.
@@ -51,7 +52,7 @@ $(PNR_DIR)/$(1)/status: pnr-force
 	@rm -rf $$(@D)/status $$(@D)/sta_* $$(@D)/results $$(@D)/objects $$(@D)/logs \
 	  $$(@D)/reports $$(@D)/block.v
 	@git describe --always --dirty > $$(@D)/revision
-	@printf "%s\n" $(call pnr_files,$(1)) > $$(@D)/sources
+	@printf "%s\n" $(patsubst $(CURDIR)/%,%,$(call pnr_files,$(1))) > $$(@D)/sources
 	@cat $(call pnr_files,$(1)) | sha256sum | cut -c1-16 > $$(@D)/rtl_hash
 	@echo "pnr: $(1), $(call pnr_top,$(1)) $(call pnr_field,$(1),4)"
 ifeq ($(call pnr_elab,$(1)),)

@@ -396,21 +396,30 @@ No block of the list has completed a layout run at this revision, so
 of its last run and the revision it was run on, and fails on every block that
 has not run.
 
-The stage reports of the flow give the partial figures below for the CABAC
-loop block (``cabac_loop_large``, 19,091 cells after synthesis, run on the
-source of revision ``3c5e7c0``, whose ``ids_cabac_ctl`` predates the decoding
-position rule of the Interface Specification, section 10.2). The worst path
-runs from the engine's result register (``u_cabac.rsp_bin1``) to the stop-bit
-distance of the bit window (``u_bsr.u_window.dist_q``) through about 40 logic
-levels.
+One block, the CABAC loop block (``cabac_loop_large``), has been laid out
+to the end, on the source of revision ``3c5e7c0`` with uncommitted changes
+outside its RTL. Its ``ids_cabac_ctl`` predates the decoding position rule of
+the Interface Specification, section 10.2, so ``make pnr-summary`` reports the
+block as stale on this revision. Its figures are listed below. The reset column
+is the worst slack of the paths from ``rst_n`` at either corner, setup or hold.
 
-=========================  ============  ==========
-Stage                      Setup WNS     Hold WNS
-=========================  ============  ==========
-Detailed placement         -68.8 ps      --
-Clock tree synthesis       +3.85 ps      --
-Global routing             -1.26 ps      +0.34 ps
-=========================  ============  ==========
+=====================  ======  ============  ==========  ===========
+Figure                 Unit    WC            BC          Limit
+=====================  ======  ============  ==========  ===========
+Cells                  --      22,944        --          --
+Setup WNS              ps      +82.8         +1,275.8    0
+Hold WNS               ps      +52.5         +0.8        0
+Reset paths, worst     ps      +1,235.0      +42.0       0
+Unrouted nets          --      0             --          0
+Router DRC violations  --      0             --          0
+=====================  ======  ============  ==========  ===========
+
+The worst setup path runs from the engine's result register
+(``u_cabac.rsp_bin1``) to the stop-bit distance of the bit window
+(``u_bsr.u_window.dist_q``) through about 40 logic levels. The flow's stage
+reports gave -68.8 ps after detailed placement, +3.85 ps after clock tree
+synthesis and -1.26 ps after global routing, so this path is the one to watch
+when the loop changes.
 
 The ``spill_path_small`` block and the ``ids_cavlc`` unit were stopped in
 placement and global routing to free the machine.

@@ -1329,10 +1329,11 @@ Each line gives the reason.
        revision only the small build's ``ids_ref`` and ``ids_bsr`` were
        synthesized again (+186.4 ps and +1,251.4 ps), and neither whole
        design was timed again. ``make pnr`` does not pass. Its block list
-       holds 81 blocks, and no block was routed to the end on this
-       revision. The CABAC bit window loop block (``cabac_loop_large``)
-       missed 3.0 ns by 1.26 ps after global routing, from the engine's
-       ``rsp_bin1`` to ``u_window.dist_q`` in about 40 logic levels. Seven
+       holds 81 blocks. One of them, the CABAC bit window loop block
+       (``cabac_loop_large``), was routed on an earlier revision with every
+       net routed, no DRC violation and no negative slack at either corner
+       (+82.8 ps setup at WC, +0.8 ps hold at BC), and is reported stale on
+       this one. The other 80 were not laid out. Seven
        modules hold more own logic than one block of about 40,000 cells
        (``ids_dbf_buf``, ``ids_mci_wp``, the large build's ``ids_ref_tag``,
        ``ids_mci_filt``, ``ids_itq_scale``, ``ids_mci_buf`` and

@@ -106,7 +106,7 @@ measured alone.
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +236.5 ps, worst path the CABAC engine to bit window loop; 1,533,141 cells, 165 macros (earlier revision, before the 4,096-bit wrapper threshold) | `make synth` |
 | Small build `ids_ref` unit at 3.0 ns, each port given 600 ps outside the unit | no negative slack | +186.4 ps; 121,580 cells (464,356 with the cache in flip-flops), 10,457 flops, 48 macros | `make synth SYN_UNITS=ref BUILDS=small` |
 | Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_ref` +186.4 ps (small), `ids_cabac` +252.7 ps (large), `ids_cavlc` +311.4 ps; only the small build's `ids_ref` and `ids_bsr` were synthesized on this revision, and `ids_cavlc`, `ids_cabac`, `ids_mbp` and `ids_mci` have changed since their runs | `make synth` |
-| CABAC loop layout block, ASAP7, 3.0 ns | no negative slack after routing | -1.26 ps setup, +0.34 ps hold after global routing; detailed routing not finished | `make pnr PNR_BLOCKS=cabac_loop_large` |
+| CABAC engine to bit window loop block (`cabac_loop_large`, parts of `ids_cabac`, `ids_ent_mux` and `ids_bsr`), ASAP7, 3.0 ns, routed, WC and BC | every net routed, no DRC, no negative slack | 22,944 cells; setup +82.8 ps (WC) / +1,275.8 ps (BC), hold +52.5 ps / +0.8 ps, reset paths +42 ps or more, 0 unrouted nets, 0 DRC (earlier revision, before the decoding position change in `ids_cabac_ctl`; the summary flags it as stale) | `make pnr PNR_BLOCKS=cabac_loop_large` |
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each | `make gls-unit` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 

@@ -72,8 +72,9 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
-of the design (`make pnr`) has its flow, block list and summary but no block
-routed to the end, and seven modules are larger than one layout block; the
+of the design (`make pnr`) has its flow, block list and summary, but only the
+CABAC loop block of 81 has been routed (on an earlier revision), and seven
+modules are larger than one layout block; the
 gate-level runs of the whole netlist (`make gls`) need more memory than this
 machine has and have not run; the harness seed sweep of the B, direct,
 weighting and MBAFF rows has run in part. A release needs the first three. The

@@ -115,8 +115,8 @@ The sets below were run on this revision by the make targets named.
 
 | Set | Result | Make target |
 |---|---|---|
-| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (72), and the top-level sets as one target | 18 of 18 targets pass | `make test` |
-| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, truncated, damaged and project-written streams, corner cases, MBAFF in both builds, throughput | 204 passed, 0 failed, no expected failures, 51 of 51 cover points | `make test-top-all` |
+| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (80), and the top-level sets | 18 of 18 targets pass | `make test` |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 216 passed, 0 failed, no expected failures, 51 of 51 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers) | 15 of 15 tasks pass | `make formal` |
 | Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.1 % of lines and 97.1 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 31 rows: 29 killed, 2 waived as equivalent (M13, M15, the latter proved by `make mutant-proofs`), 0 failed | `make mutants` |

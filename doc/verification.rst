@@ -1406,6 +1406,10 @@ Each line gives the reason.
        stream (``mbaff_constrained_left``) against the model. Its random
        pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
        for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
+   * - CI processor time
+     - One ``.ci/run`` of this revision took 235 processor-minutes
+       (section 11). On a two-core machine that is close to the two-hour
+       limit of a CI run, so the aim of about 120 is not met.
    * - Coverage run
      - ``make coverage`` measures the unit tests, the default set and the 26
        rows of ``dv/coverage/top_runs.txt`` only (section 10). The other
@@ -1927,6 +1931,58 @@ The processor time of a run is kept down as follows:
   temporaries across the model.
 * The CABAC and intra prediction tests use the stream generator's build of
   the reference model instead of building their own.
+
+One run of ``.ci/run`` on a clean clone of this revision, with an empty HOME,
+on the eight-core machine passed every target. A layout run used up to five
+cores beside it for the first half hour. The wall and processor times of each
+target are listed below, in seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Target
+     - Wall
+     - Processor
+     - Result
+   * - ``make lint``
+     - 123
+     - 120
+     - pass
+   * - ``make test``
+     - 2,427
+     - 11,416
+     - 18 of 18 targets, 216 top-level rows
+   * - ``make elab``
+     - 514
+     - 512
+     - pass
+   * - ``make formal``
+     - 192
+     - 194
+     - 15 of 15 tasks
+   * - ``make mutants``
+     - 284
+     - 1,778
+     - 29 killed, 2 waived
+   * - ``make coverage``
+     - 46
+     - 45
+     - 98.5 % of lines, 97.4 % of branches
+   * - Whole run, with the package installation
+     - 3,596
+     - 14,078
+     - pass
+
+The whole run took 60 minutes of wall time and 235 processor-minutes (user
+and system), more than the 202 processor-minutes of the run before these
+changes, because the suite grew in the same period (twelve top-level rows,
+eight stream generator cases, the damage runs of ``test-mbp``, eight formal
+tasks and three checkers). The aim of about 120 processor-minutes, which two
+cores need to finish well inside the two-hour limit, is not met. The
+top-level group (stream generation and 216 rows) takes 7,311 processor
+seconds of ``make test``, and the longest single rows (``perf-small-qp22``
+and its kind, about 700 seconds each) set its wall time.
 
 The processor times below were measured on one shared eight-core machine
 with ``JOBS=3``, under a load average of 30 to 40 from other work, so the

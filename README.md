@@ -118,7 +118,7 @@ The sets below were run on this revision by the make targets named.
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (80), and the top-level sets | 18 of 18 targets pass | `make test` |
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 216 passed, 0 failed, no expected failures, 51 of 51 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers) | 15 of 15 tasks pass | `make formal` |
-| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.1 % of lines and 97.1 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
+| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.5 % of lines and 97.4 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 31 rows: 29 killed, 2 waived as equivalent (M13, M15, the latter proved by `make mutant-proofs`), 0 failed | `make mutants` |
 
 ## Repository
@@ -138,30 +138,38 @@ The sets below were run on this revision by the make targets named.
 ## Running the checks
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Verible, g++ and ffmpeg with libx264 (Debian package `ffmpeg`). CI
-(`.ci/run`) runs
+Verible, g++, ccache and ffmpeg with libx264 (Debian packages `ffmpeg` and
+`ccache`). CI (`.ci/run`) runs
 
 ```
 make lint test elab formal mutants coverage
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, with and without
-the RAM macro models. `make test` runs every unit test, the reference model
-check against ffmpeg, the project-written streams and all three top-level sets
-(default, full and later, `make test-top-all`). Tests listed in
-`dv/tests/known_issues.txt` are reported as expected failures. `make elab`
-runs the Yosys elaboration checks, `make formal` the SymbiYosys proofs of
-`dv/formal`, and `make mutants` applies each deliberate test bug of
-`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
-`make coverage` builds every unit test, the top-level default set and the
-rows of `dv/coverage/top_runs.txt` with Verilator line coverage, and fails
-when a test fails, a cover point is missed, or a unit below 90 percent of its
-lines or branches is not a known issue. On this machine (eight cores) one CI
-run of this revision on a clean clone took 47 minutes: about 20 to the end of
-`make test`, 11 for `make mutants` and 10 for `make coverage`.
+one target at a time, prints each target's verdict with its wall and
+processor time, and ends with `N passed, N failed`. `make lint` runs
+Verilator `-Wall` and slang on both builds, with and without the RAM macro
+models. `make test` runs every unit test, the reference model check against
+ffmpeg, the project-written streams and all three top-level sets. The unit
+tests, the default set and the rows of `dv/coverage/top_runs.txt` run on
+builds with coverage counters (`test-top-cov`), and the other rows on plain
+builds (`test-top-rest`). Tests listed in `dv/tests/known_issues.txt` are
+reported as expected failures. `make elab` runs the Yosys elaboration checks,
+`make formal` the SymbiYosys proofs of `dv/formal`, and `make mutants` applies
+each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the RTL and
+runs its test. `make coverage` merges the counts that `make test` left,
+running first any group without counts, and fails when a test fails, a cover
+point is missed, or a unit below 90 percent of its lines or branches is not a
+known issue. The C++ builds go through ccache (`build/ccache`).
+
+One CI run of this revision on a clean clone, on eight cores, took 60 minutes
+of wall time and 235 processor-minutes: 40 minutes (190 processor-minutes)
+for `make test`, 9 for `make elab`, 5 for `make mutants` and under 4 for
+the rest. On two cores that is close to the two-hour limit of a CI run (see
+`doc/verification.rst`, sections 8 and 11).
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
-`make mutant-proofs` (eqy proofs of the waived mutants),
-`make test-top-macros` (the default set on the RAM macro models) and
-`make test-top-sweep` (the B, direct, weighting and MBAFF rows at harness
-seeds 2 to 6).
+`make pnr` (layout of the blocks of `syn/blocks.txt`), `make gls` and
+`make gls-unit` (gate-level runs), `make mutant-proofs` (eqy proofs of the
+waived mutants), `make test-top-macros` (the default set on the RAM macro
+models) and `make test-top-sweep` (the B, direct, weighting and MBAFF rows at
+harness seeds 2 to 6).

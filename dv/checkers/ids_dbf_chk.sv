@@ -1,5 +1,5 @@
 // ============================================================================
-// ids_dbf_chk.sv : ids_dbf protocol, order and pipeline hazard checks
+// ids_dbf_chk.sv : ids_dbf protocol, order, hazard and bank checks
 // ============================================================================
 
 module ids_dbf_chk
@@ -28,12 +28,17 @@ module ids_dbf_chk
     input logic                           pix_last,
     input logic                           start_mb,
     input dbf_info_t                      rx_info,
-    input logic                           wr_slot,
-    input logic                           rd_slot,
     input logic                           first_mb,
-    input logic                           stream_wr,
-    input logic      [          4:0]      stream_wr_blk,
     input logic                           mbaff,
+    input logic      [         11:0]      bank_rd_on,
+    input logic      [         11:0][4:0] bank_rd,
+    input logic      [         11:0]      bank_wr_on,
+    input logic      [         11:0][4:0] bank_wr,
+    input logic                           op_later_group,
+    input logic                           row_push,
+    input logic                           row_room,
+    input logic      [          7:0]      op_held,
+    input logic      [         11:0][4:0] held_bank,
     input logic                           ds_valid,
     input logic      [          5:0]      ds_n,
     input logic      [          1:0]      ds_p_src,
@@ -57,6 +62,7 @@ module ids_dbf_chk
   localparam logic [BLK_W-1:0] LAST_BLK = BLK_W'(23);
   localparam logic [1:0] SRC_CUR = 2'd0;
   localparam logic [1:0] SRC_LEFT = 2'd1;
+  localparam int unsigned QUEUE = 16;
 
   // ==========================================================================
   // Port protocols
@@ -100,20 +106,29 @@ module ids_dbf_chk
   // ==========================================================================
   // Reconstructed blocks in order, one macroblock per slot
   // ==========================================================================
-  logic [    BLK_W-1:0]                expect_blk;
-  logic [MB_ADDR_W-1:0]                blk_addr;
-  logic [          1:0][MB_ADDR_W-1:0] slot_addr;
+  logic [    BLK_W-1:0] expect_blk;
+  logic [MB_ADDR_W-1:0] blk_addr;
+  logic [MB_ADDR_W-1:0] mb_queue   [QUEUE];
+  logic [          3:0] queue_in;
+  logic [          3:0] queue_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expect_blk <= '0;
+      queue_in   <= '0;
     end else if (recon_valid && recon_ready) begin
       expect_blk <= (recon_blk == LAST_BLK) ? '0 : recon_blk + 1'b1;
-      if (recon_blk == '0) begin
-        blk_addr           <= recon_mb_addr;
-        slot_addr[wr_slot] <= recon_mb_addr;
+      if (recon_blk == '0) blk_addr <= recon_mb_addr;
+      if (recon_blk == LAST_BLK) begin
+        mb_queue[queue_in] <= recon_mb_addr;
+        queue_in           <= queue_in + 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) queue_out <= '0;
+    else if (start_mb) queue_out <= queue_out + 1'b1;
   end
 
   a_recon_order :
@@ -124,9 +139,13 @@ module ids_dbf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       recon_valid && recon_ready && recon_blk != '0 |-> recon_mb_addr == blk_addr);
 
-  a_slot_matches_record :
+  // A macroblock starts only once all its blocks are in, in reception order
+  a_mb_received :
+  assert property (@(posedge clk) disable iff (!rst_n) start_mb |-> queue_out != queue_in);
+
+  a_record_matches_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_mb |-> slot_addr[rd_slot] == rx_info.mb_addr);
+      start_mb |-> mb_queue[queue_out] == rx_info.mb_addr);
 
   // ==========================================================================
   // Raster order of the records, by pairs in MBAFF
@@ -168,7 +187,7 @@ module ids_dbf_chk
   // Edge pipeline
   // ==========================================================================
   // An op reads its row slices in the read stage. No other op still in
-  // flight may write one of them, and the stream must have delivered them.
+  // flight may write one of them.
   function automatic logic hit(input logic [1:0] src_a, input logic mb_a, input logic [6:0] ptr_a,
                                input logic [1:0] src_b, input logic mb_b, input logic [6:0] ptr_b);
     return (src_a == src_b) && (src_a != SRC_LEFT || mb_a == mb_b) && (ptr_a == ptr_b);
@@ -205,37 +224,54 @@ module ids_dbf_chk
       ds_p_src, ds_p_mb, ds_p_ptr, ds_q_ptr, f1_p_src, f1_p_mb, f1_p_ptr, f1_q_ptr
   ));
 
-  logic stream_clash;
-
-  always_comb begin
-    stream_clash = 1'b0;
-    for (int i = 0; i < 4; i++) begin
-      stream_clash |= (f1_q_ptr[i][6:2] == stream_wr_blk);
-      stream_clash |= (f1_p_src == SRC_CUR) && (f1_p_ptr[i][6:2] == stream_wr_blk);
+  // ==========================================================================
+  // Sample banks
+  // ==========================================================================
+  // Requesters 0..3 are the p slices of an op, 4..7 its q slices and 8..11
+  // the slices of a row read or of a received block. A bank has one read and
+  // one write address, so no two requests may meet one bank in a cycle.
+  function automatic logic banks_meet(input logic [11:0] on, input logic [11:0][4:0] bank,
+                                      input int unsigned count);
+    logic meet;
+    meet = 1'b0;
+    for (int a = 0; a < 12; a++) begin
+      for (int b = a + 1; b < 12; b++) begin
+        if (a < count && b < count) meet |= on[a] && on[b] && (bank[a] == bank[b]);
+      end
     end
-  end
+    return meet;
+  endfunction
 
-  a_stream_write_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) stream_wr && f1_valid |-> !stream_clash);
+  a_op_slices_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !banks_meet(bank_rd_on, bank_rd, 8));
 
-  logic [23:0] loaded;
-  logic        ds_unloaded;
+  a_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !banks_meet(bank_rd_on, bank_rd, 12));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start_mb) loaded <= '0;
-    else if (stream_wr) loaded[stream_wr_blk] <= 1'b1;
-  end
+  a_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !banks_meet(bank_wr_on, bank_wr, 12));
 
-  always_comb begin
-    ds_unloaded = 1'b0;
-    for (int i = 0; i < 4; i++) begin
-      ds_unloaded |= !loaded[ds_q_ptr[i][6:2]];
-      ds_unloaded |= (ds_p_src == SRC_CUR) && !loaded[ds_p_ptr[i][6:2]];
+  // Later line groups of an op filter the data its first group read, which
+  // the banks hold only while no row read enters them.
+  function automatic logic held_lost(input logic [7:0] held, input logic [11:0][4:0] held_at,
+                                     input logic [11:0] on, input logic [11:0][4:0] bank);
+    logic lost;
+    lost = 1'b0;
+    for (int r = 8; r < 12; r++) begin
+      for (int l = 0; l < 8; l++) lost |= on[r] && held[l] && (bank[r] == held_at[l]);
     end
-  end
+    return lost;
+  endfunction
 
-  a_blocks_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) ds_valid |-> !ds_unloaded);
+  // A row is taken from the bank outputs in the cycle after its read, so the
+  // queue must have room for it then
+  a_row_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) row_push |-> row_room);
+
+  a_op_reads_held :
+  assert property (@(posedge clk) disable iff (!rst_n) op_later_group |-> !held_lost(
+      op_held, held_bank, bank_rd_on, bank_rd
+  ));
 
   // ==========================================================================
   // Segments of a picture
@@ -257,49 +293,54 @@ endmodule
 bind ids_dbf ids_dbf_chk #(
     .SMALL(SMALL)
 ) u_dbf_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .width_mbs    (pic.params.width_mbs),
-    .height_mbs   (pic.params.height_mbs),
-    .info_valid   (info.valid),
-    .info_ready   (info.ready),
-    .info_info    (info.info),
-    .recon_valid  (recon.valid),
-    .recon_ready  (recon.ready),
-    .recon_mb_addr(recon.mb_addr),
-    .recon_blk    (recon.blk),
-    .recon_pix    (recon.pix),
-    .pix_valid    (pix.valid),
-    .pix_ready    (pix.ready),
-    .pix_plane    (pix.plane),
-    .pix_mb_x     (pix.mb_x),
-    .pix_y        (pix.y),
-    .pix_data     (pix.data),
-    .pix_last     (pix.last),
-    .start_mb     (start_mb),
-    .rx_info      (rx_info),
-    .wr_slot      (wr_slot),
-    .rd_slot      (rd_slot),
-    .first_mb     (first_mb),
-    .stream_wr    (stream_wr),
-    .stream_wr_blk(stream_wr_blk),
-    .mbaff        (mbaff),
-    .ds_valid     (u_edge.ds_valid),
-    .ds_n         (u_edge.ds_n),
-    .ds_p_src     (u_edge.ds_p_src),
-    .ds_p_mb      (u_edge.ds_p_mb),
-    .ds_p_ptr     (u_edge.ds_p_ptr),
-    .ds_q_ptr     (u_edge.ds_q_ptr),
-    .rs_valid     (u_edge.rs_valid),
-    .rs_n         (u_edge.rs_n),
-    .rs_p_src     (u_edge.rs_p_src),
-    .rs_p_mb      (u_edge.rs_p_mb),
-    .rs_p_ptr     (u_edge.rs_p_ptr),
-    .rs_q_ptr     (u_edge.rs_q_ptr),
-    .f1_valid     (u_edge.f1_valid),
-    .f1_n         (u_edge.f1_n),
-    .f1_p_src     (u_edge.f1_p_src),
-    .f1_p_mb      (u_edge.f1_p_mb),
-    .f1_p_ptr     (u_edge.f1_p_ptr),
-    .f1_q_ptr     (u_edge.f1_q_ptr)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .width_mbs     (pic.params.width_mbs),
+    .height_mbs    (pic.params.height_mbs),
+    .info_valid    (info.valid),
+    .info_ready    (info.ready),
+    .info_info     (info.info),
+    .recon_valid   (recon.valid),
+    .recon_ready   (recon.ready),
+    .recon_mb_addr (recon.mb_addr),
+    .recon_blk     (recon.blk),
+    .recon_pix     (recon.pix),
+    .pix_valid     (pix.valid),
+    .pix_ready     (pix.ready),
+    .pix_plane     (pix.plane),
+    .pix_mb_x      (pix.mb_x),
+    .pix_y         (pix.y),
+    .pix_data      (pix.data),
+    .pix_last      (pix.last),
+    .start_mb      (start_mb),
+    .rx_info       (rx_info),
+    .first_mb      (first_mb),
+    .mbaff         (mbaff),
+    .bank_rd_on    (u_buf.rd_on),
+    .bank_rd       (u_buf.rd_bank),
+    .bank_wr_on    (u_buf.wr_on),
+    .bank_wr       (u_buf.wr_bank),
+    .op_later_group(u_edge.ds_valid && u_edge.ds_g != '0),
+    .op_held       (u_buf.op_held),
+    .row_push      (u_emit.emit_push),
+    .row_room      (u_emit.pix_in_ready),
+    .held_bank     (u_buf.rd_sel),
+    .ds_valid      (u_edge.ds_valid),
+    .ds_n          (u_edge.ds_n),
+    .ds_p_src      (u_edge.ds_p_src),
+    .ds_p_mb       (u_edge.ds_p_mb),
+    .ds_p_ptr      (u_edge.ds_p_ptr),
+    .ds_q_ptr      (u_edge.ds_q_ptr),
+    .rs_valid      (u_edge.rs_valid),
+    .rs_n          (u_edge.rs_n),
+    .rs_p_src      (u_edge.rs_p_src),
+    .rs_p_mb       (u_edge.rs_p_mb),
+    .rs_p_ptr      (u_edge.rs_p_ptr),
+    .rs_q_ptr      (u_edge.rs_q_ptr),
+    .f1_valid      (u_edge.f1_valid),
+    .f1_n          (u_edge.f1_n),
+    .f1_p_src      (u_edge.f1_p_src),
+    .f1_p_mb       (u_edge.f1_p_mb),
+    .f1_p_ptr      (u_edge.f1_p_ptr),
+    .f1_q_ptr      (u_edge.f1_q_ptr)
 );

@@ -2,11 +2,11 @@
 // ids_dbf.sv : deblocking filter with adjacent memory and write-back rows
 // ============================================================================
 
-// A macroblock is filtered in its own block buffer, with the left macroblock
-// (in MBAFF the left pair) in the left buffers and the rows above in the top
-// store. In MBAFF the top macroblock of the pair waits in the pair buffer
-// while the bottom one is filtered. Blocks hold a macroblock's own rows, so a
-// field macroblock keeps its field lines together.
+// Reconstructed blocks are written straight into a slot of the sample banks.
+// Slots are taken in macroblock order and play the current, pair and left
+// roles through role pointers, so no buffer is copied. The rows above come
+// from the line store. Blocks hold a macroblock's own rows, so a field
+// macroblock keeps its field lines together.
 module ids_dbf
   import ids_pkg::*;
   import ids_dbf_pkg::*;
@@ -26,6 +26,10 @@ module ids_dbf
   // Sizes
   // ==========================================================================
   localparam int unsigned LINES = dbf_segments(SMALL);
+
+  // Macroblocks received ahead of the one in the filter. Slots in use span
+  // the left pair up to the last one received, at most 4 + RX_AHEAD of 16.
+  localparam logic [MB_SLOT_W-1:0] RX_AHEAD = MB_SLOT_W'(3);
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -64,25 +68,23 @@ module ids_dbf
   // ==========================================================================
   // Reception
   // ==========================================================================
-  // Two buffer slots of reconstructed blocks, so the next macroblock arrives
-  // while the current one is filtered.
-  state_e          state;
-  dbf_info_t       rx_info;
-  logic            rx_info_valid;
-  logic      [1:0] slot_full;
-  logic            wr_slot;
-  logic            rd_slot;
-  logic            start_mb;
-  logic            stream_active;
-  logic      [4:0] stream_idx;
-  logic            stream_wr;
-  logic      [4:0] stream_wr_blk;
-  logic      [4:0] stream_rd_blk;
-  blk_t            rx_rd_data;
-  logic            mbaff;
+  // Slot n of the picture holds its macroblock n mod 16. Reception waits
+  // while a write-back enters the half of the group its block fills.
+  state_e                    state;
+  dbf_info_t                 rx_info;
+  logic                      rx_info_valid;
+  logic      [MB_SLOT_W-1:0] rx_slot;
+  logic      [          4:0] rx_blk;
+  logic      [MB_SLOT_W-1:0] run_slot;
+  logic                      rx_free;
+  logic                      rx_wr;
+  logic                      start_mb;
+  logic                      mbaff;
+  logic                      flush_done;
 
-  assign info.ready  = !rx_info_valid;
-  assign recon.ready = !slot_full[wr_slot];
+  assign info.ready = !rx_info_valid;
+  assign recon.ready = (state != S_FLUSH) && (MB_SLOT_W'(rx_slot - run_slot) < RX_AHEAD) && rx_free;
+  assign rx_wr = recon.valid && recon.ready;
 
   // Stable for the whole picture
   always_ff @(posedge clk) mbaff <= pic.params.mbaff;
@@ -90,53 +92,27 @@ module ids_dbf
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rx_info_valid <= 1'b0;
-      slot_full     <= '0;
-      wr_slot       <= 1'b0;
-      rd_slot       <= 1'b0;
+      rx_slot       <= '0;
+      rx_blk        <= '0;
+      run_slot      <= '0;
     end else begin
       if (info.valid && info.ready) rx_info_valid <= 1'b1;
       else if (start_mb) rx_info_valid <= 1'b0;
 
-      if (recon.valid && recon.ready && recon.blk == BLK_W'(NUM_BLKS - 1)) begin
-        slot_full[wr_slot] <= 1'b1;
-        wr_slot            <= !wr_slot;
+      if (rx_wr) begin
+        rx_blk <= (rx_blk == 5'(NUM_BLKS - 1)) ? '0 : rx_blk + 5'd1;
+        if (rx_blk == 5'(NUM_BLKS - 1)) rx_slot <= rx_slot + 1'b1;
       end
-      if (stream_active && stream_idx == 5'(NUM_BLKS - 1)) begin
-        slot_full[rd_slot] <= 1'b0;
-        rd_slot            <= !rd_slot;
+      if (start_mb) run_slot <= run_slot + 1'b1;
+      if (flush_done) begin
+        rx_slot  <= '0;
+        run_slot <= '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (info.valid && info.ready) rx_info <= info.info;
-  end
-
-  ids_ram_1r1w #(
-      .WIDTH(128),
-      .DEPTH(64)
-  ) u_rx (
-      .clk    (clk),
-      .wr_en  (recon.valid && recon.ready),
-      .wr_addr({wr_slot, recon.blk}),
-      .wr_data(recon.pix),
-      .rd_en  (stream_active),
-      .rd_addr({rd_slot, stream_rd_blk}),
-      .rd_data(rx_rd_data)
-  );
-
-  // Stream order follows the op order: luma column 0, chroma column 0 of Cb
-  // and Cr, luma columns 1 to 3, chroma column 1.
-  always_comb begin
-    if (stream_idx < 5'd4) begin
-      stream_rd_blk = luma_blk(2'd0, stream_idx[1:0]);
-    end else if (stream_idx < 5'd8) begin
-      stream_rd_blk = {2'b10, stream_idx[1], stream_idx[0], 1'b0};
-    end else if (stream_idx < 5'd20) begin
-      stream_rd_blk = luma_blk(2'(5'(stream_idx - 5'd4) >> 2), stream_idx[1:0]);
-    end else begin
-      stream_rd_blk = {2'b10, stream_idx[1], stream_idx[0], 1'b1};
-    end
   end
 
   // ==========================================================================
@@ -162,8 +138,8 @@ module ids_dbf
   logic      [      MB_Y_W-1:0] lt_mb_y;
   logic                         lt_last_row;
   logic                         run_first;
-  logic                         run_second;
   logic                         left_done;
+  logic                         luma_left_done;
   logic                         left_here;
   logic                         ls_here;
   logic      [             1:0] left_half;
@@ -173,9 +149,9 @@ module ids_dbf
   logic      [      MB_Y_W-1:0] pair_row;
   logic                         ls_written;
   logic                         top_done;
+  logic                         luma_top_done;
   logic                         ops_done;
   logic                         mb_done;
-  logic                         flush_done;
   logic                         emit_done;
   logic                         new_pair;
   logic                         pair_end;
@@ -188,6 +164,10 @@ module ids_dbf
   logic                         ls_wr_ready;
   logic                         top_load;
   logic      [128*TOP_BLKS-1:0] top_data;
+  logic      [128*TOP_BLKS-1:0] word_rows;
+  logic                         top_bypass;
+  logic                         top_ready;
+  logic                         store_ready;
   edge_par_t [             1:0] top_bottom;
   logic      [             8:0] last_row_y;
   logic      [            11:0] lt_y0;
@@ -200,7 +180,7 @@ module ids_dbf
   assign left_field = left_par[0].field;
   assign above_field = mbaff && (pair_row != '0) && top_par[0].field;
   assign last_row_y = pic.params.height_mbs - 9'd1;
-  assign start_mb = (state == S_IDLE) && rx_info_valid && slot_full[rd_slot] && ls_rd_ready;
+  assign start_mb = (state == S_IDLE) && rx_info_valid && (rx_slot != run_slot) && ls_rd_ready;
   assign new_pair = start_mb && !rx_bottom;
   assign pair_end = mb_done && cur.last;
   assign mb_done = (state == S_RUN) && ops_done && emit_done && (ls_written || !ls_here);
@@ -221,16 +201,12 @@ module ids_dbf
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state         <= S_IDLE;
-      first_mb      <= 1'b1;
-      lt_valid      <= 1'b0;
-      run_first     <= 1'b0;
-      run_second    <= 1'b0;
-      stream_active <= 1'b0;
-      stream_idx    <= '0;
+      state     <= S_IDLE;
+      first_mb  <= 1'b1;
+      lt_valid  <= 1'b0;
+      run_first <= 1'b0;
     end else begin
-      run_first  <= start_mb;
-      run_second <= run_first;
+      run_first <= start_mb;
       case (state)
         S_IDLE: begin
           if (start_mb) state <= S_RUN;
@@ -248,13 +224,8 @@ module ids_dbf
       endcase
 
       if (start_mb) begin
-        first_mb      <= 1'b0;
-        stream_active <= 1'b1;
-        stream_idx    <= '0;
+        first_mb <= 1'b0;
         if (!rx_bottom) lt_valid <= !first_mb;
-      end else if (stream_active) begin
-        stream_idx <= stream_idx + 5'd1;
-        if (stream_idx == 5'(NUM_BLKS - 1)) stream_active <= 1'b0;
       end
     end
   end
@@ -283,77 +254,129 @@ module ids_dbf
     end
   end
 
+  // ==========================================================================
+  // Role pointers
+  // ==========================================================================
+  // After a picture the slots before slot 0 (group 1 in both frame kinds)
+  // stand in for the absent left macroblock, so its dropped reads could not
+  // meet the first macroblock's group either.
+  logic [MB_SLOT_W-1:0]                cur_slot;
+  logic [MB_SLOT_W-1:0]                pair_slot;
+  logic [          1:0][MB_SLOT_W-1:0] left_slot;
+
   always_ff @(posedge clk) begin
-    stream_wr     <= stream_active;
-    stream_wr_blk <= stream_rd_blk;
+    if (!rst_n || flush_done) begin
+      cur_slot  <= MB_SLOT_W'(15);
+      pair_slot <= MB_SLOT_W'(14);
+    end else if (start_mb) begin
+      cur_slot <= run_slot;
+      if (rx_bottom) pair_slot <= cur_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_pair || pair_end) begin
+      left_slot[0] <= mbaff ? pair_slot : cur_slot;
+      left_slot[1] <= cur_slot;
+    end
   end
 
   // ==========================================================================
-  // Block buffers
+  // Sample banks
   // ==========================================================================
-  blk_t   [         1:0][NUM_BLKS-1:0] left_blk;
-  blk_t   [TOP_BLKS-1:0]               top_blk;
-  logic                                wb_valid;
-  logic   [         1:0]               wb_p_src;
-  logic                                wb_p_mb;
-  logic   [         3:0][         6:0] wb_p_ptr;
-  logic   [         3:0][         6:0] wb_q_ptr;
-  slice_t [         3:0]               wb_p_data;
-  slice_t [         3:0]               wb_q_data;
-  logic   [         3:0][         3:0] wb_p_mask;
-  logic   [         3:0][         3:0] wb_q_mask;
-  blk_t                                p_read;
-  blk_t                                q_read;
-  logic   [         1:0]               rd_p_src;
-  logic                                rd_p_mb;
-  logic   [         3:0][         6:0] rd_p_ptr;
-  logic   [         3:0][         6:0] rd_q_ptr;
+  logic              rd_valid;
+  logic              rd_p_en;
+  logic              top_reading;
+  logic              left_reading;
+  logic              wb_valid;
+  logic   [1:0]      wb_p_src;
+  logic              wb_p_mb;
+  logic   [3:0][6:0] wb_p_ptr;
+  logic   [3:0][6:0] wb_q_ptr;
+  slice_t [3:0]      wb_p_data;
+  slice_t [3:0]      wb_q_data;
+  logic   [3:0]      wb_p_en;
+  logic   [3:0]      wb_q_en;
+  blk_t              p_read;
+  blk_t              q_read;
+  logic   [1:0]      rd_p_src;
+  logic              rd_p_mb;
+  logic   [3:0][6:0] rd_p_ptr;
+  logic   [3:0][6:0] rd_q_ptr;
+  logic              row_rd;
+  logic              row_top;
+  logic              row_mb;
+  logic              row_chroma;
+  logic   [3:0]      row_n;
+  slice_t [3:0]      row_data;
+  logic              store_row;
+  logic              store_chroma;
+  logic   [2:0]      store_n;
 
   ids_dbf_buf u_buf (
-      .clk        (clk),
-      .mbaff      (mbaff),
-      .stream_wr  (stream_wr),
-      .stream_blk (stream_wr_blk),
-      .stream_data(rx_rd_data),
-      .pair_load  (start_mb && rx_bottom),
-      .left_load  (new_pair || pair_end),
-      .top_load   (top_load),
-      .top_data   (top_data),
-      .wb_valid   (wb_valid),
-      .wb_p_src   (wb_p_src),
-      .wb_p_mb    (wb_p_mb),
-      .wb_p_ptr   (wb_p_ptr),
-      .wb_q_ptr   (wb_q_ptr),
-      .wb_p_data  (wb_p_data),
-      .wb_q_data  (wb_q_data),
-      .wb_p_mask  (wb_p_mask),
-      .wb_q_mask  (wb_q_mask),
-      .rd_p_src   (rd_p_src),
-      .rd_p_mb    (rd_p_mb),
-      .rd_p_ptr   (rd_p_ptr),
-      .rd_q_ptr   (rd_q_ptr),
-      .p_read     (p_read),
-      .q_read     (q_read),
-      .left_blk   (left_blk),
-      .top_blk    (top_blk)
+      .clk       (clk),
+      .mbaff     (mbaff),
+      .left_slot (left_slot),
+      .cur_slot  (cur_slot),
+      .pair_slot (pair_slot),
+      .rx_wr     (rx_wr),
+      .rx_slot   (rx_slot),
+      .rx_blk    (rx_blk),
+      .rx_data   (recon.pix),
+      .rx_free   (rx_free),
+      .top_load  (top_load || top_bypass),
+      .top_data  (top_bypass ? word_rows : top_data),
+      .rd_valid  (rd_valid),
+      .rd_p_en   (rd_p_en),
+      .rd_p_src  (rd_p_src),
+      .rd_p_mb   (rd_p_mb),
+      .rd_p_ptr  (rd_p_ptr),
+      .rd_q_ptr  (rd_q_ptr),
+      .p_read    (p_read),
+      .q_read    (q_read),
+      .wb_valid  (wb_valid),
+      .wb_p_src  (wb_p_src),
+      .wb_p_mb   (wb_p_mb),
+      .wb_p_ptr  (wb_p_ptr),
+      .wb_q_ptr  (wb_q_ptr),
+      .wb_p_data (wb_p_data),
+      .wb_q_data (wb_q_data),
+      .wb_p_en   (wb_p_en),
+      .wb_q_en   (wb_q_en),
+      .row_rd    (row_rd),
+      .row_top   (row_top),
+      .row_mb    (row_mb),
+      .row_chroma(row_chroma),
+      .row_n     (row_n),
+      .row_data  (row_data)
   );
 
+  // A one-column picture stores the pair above in the column it reads, so
+  // the rows above are loaded again from the word register once it is
+  // written, and the horizontal edges wait for them.
+  assign top_bypass = ls_wr_en && (lt_mb_x == cur.mb_x);
+
   always_ff @(posedge clk) begin
-    if (top_load) top_par <= top_bottom;
+    if (!rst_n || (start_mb && !rx_bottom)) top_ready <= 1'b0;
+    else if ((top_load && !(ls_here && lt_mb_x == cur.mb_x)) || top_bypass) top_ready <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (top_bypass) top_par <= lt_bottom;
+    else if (top_load) top_par <= top_bottom;
   end
 
   // ==========================================================================
   // Line store of pending rows
   // ==========================================================================
-  // A left pair is written once the current one has filtered its left edges.
-  // When the left pair ends a row it is written in the cycle of the top read.
-  // The top word is ready before start_mb and stays so until it is read in
-  // the next cycle.
+  // A left pair is written once its rows have passed the word register in the
+  // left pass. The top word is ready before start_mb and stays so until it is
+  // read in the next cycle.
   assign ls_rd_en   = run_first && !cur_bottom;
   assign ls_rd_addr = run_first ? (MB_X_W + 1)'(cur.mb_x) : (MB_X_W + 1)'(rx_info.mb_x);
   assign ls_rd_row  = run_first ? pair_row : (mbaff ? (rx_info.mb_y >> 1) : rx_info.mb_y);
   assign ls_wr_addr = (MB_X_W + 1)'(lt_mb_x);
-  assign ls_wr_en   = (state == S_RUN) && ls_here && !ls_written && left_final && ls_wr_ready;
+  assign ls_wr_en   = (state == S_RUN) && ls_here && !ls_written && store_ready && ls_wr_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_mb) ls_written <= 1'b0;
@@ -367,9 +390,10 @@ module ids_dbf
       .rst_n      (rst_n),
       .pic_start  (pic.start),
       .width      (pic.params.width_mbs),
-      .mbaff      (mbaff),
-      .left_field (left_field),
-      .left_blk   (left_blk),
+      .row_valid  (store_row),
+      .row_chroma (store_chroma),
+      .row_n      (store_n),
+      .row_data   (row_data),
       .left_bottom(lt_bottom),
       .wr_en      (ls_wr_en),
       .wr_addr    (ls_wr_addr),
@@ -381,52 +405,59 @@ module ids_dbf
       .top_load   (top_load),
       .top_data   (top_data),
       .top_bottom (top_bottom),
+      .word_rows  (word_rows),
       .spill      (spill)
   );
 
   // ==========================================================================
   // Edge ops
   // ==========================================================================
-  // The first op decodes three cycles after the stream starts, so op n reads
-  // blocks up to stream position n + 1, which a parity-grouped left-edge op
-  // of a frame macroblock beside a field pair needs.
+  // Ops start in the cycle after start_mb. The rows above are loaded one
+  // cycle later, long before the first horizontal edge.
   ids_dbf_edge #(
       .LINES(LINES)
   ) u_edge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start_mb   (start_mb),
-      .run        ((state == S_RUN) && !run_first && !run_second),
-      .mbaff      (mbaff),
-      .cur        (cur),
-      .cur_field  (cur_field),
-      .cur_bottom (cur_bottom),
-      .left_field (left_field),
-      .above_field(above_field),
-      .has_top    (has_top),
-      .left_par   (left_par),
-      .top_par    (top_par),
-      .pair_bottom(pair_bottom),
-      .cb_offset  (pic.params.chroma_qp_index_offset),
-      .cr_offset  (pic.params.second_chroma_qp_index_offset),
-      .rd_p_src   (rd_p_src),
-      .rd_p_mb    (rd_p_mb),
-      .rd_p_ptr   (rd_p_ptr),
-      .rd_q_ptr   (rd_q_ptr),
-      .p_read     (p_read),
-      .q_read     (q_read),
-      .wb_valid   (wb_valid),
-      .wb_p_src   (wb_p_src),
-      .wb_p_mb    (wb_p_mb),
-      .wb_p_ptr   (wb_p_ptr),
-      .wb_q_ptr   (wb_q_ptr),
-      .wb_p_data  (wb_p_data),
-      .wb_q_data  (wb_q_data),
-      .wb_p_mask  (wb_p_mask),
-      .wb_q_mask  (wb_q_mask),
-      .left_done  (left_done),
-      .top_done   (top_done),
-      .ops_done   (ops_done)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_mb      (start_mb),
+      .run           (state == S_RUN),
+      .mbaff         (mbaff),
+      .cur           (cur),
+      .cur_field     (cur_field),
+      .cur_bottom    (cur_bottom),
+      .left_field    (left_field),
+      .above_field   (above_field),
+      .has_top       (has_top),
+      .top_ready     (top_ready),
+      .left_par      (left_par),
+      .top_par       (top_par),
+      .pair_bottom   (pair_bottom),
+      .cb_offset     (pic.params.chroma_qp_index_offset),
+      .cr_offset     (pic.params.second_chroma_qp_index_offset),
+      .rd_valid      (rd_valid),
+      .top_reading   (top_reading),
+      .left_reading  (left_reading),
+      .rd_p_en       (rd_p_en),
+      .rd_p_src      (rd_p_src),
+      .rd_p_mb       (rd_p_mb),
+      .rd_p_ptr      (rd_p_ptr),
+      .rd_q_ptr      (rd_q_ptr),
+      .p_read        (p_read),
+      .q_read        (q_read),
+      .wb_valid      (wb_valid),
+      .wb_p_src      (wb_p_src),
+      .wb_p_mb       (wb_p_mb),
+      .wb_p_ptr      (wb_p_ptr),
+      .wb_q_ptr      (wb_q_ptr),
+      .wb_p_data     (wb_p_data),
+      .wb_q_data     (wb_q_data),
+      .wb_p_en       (wb_p_en),
+      .wb_q_en       (wb_q_en),
+      .luma_left_done(luma_left_done),
+      .left_done     (left_done),
+      .luma_top_done (luma_top_done),
+      .top_done      (top_done),
+      .ops_done      (ops_done)
   );
 
   // ==========================================================================
@@ -435,29 +466,42 @@ module ids_dbf
   // The bottom macroblock of a frame pair never writes the top store, so its
   // rows leave without waiting for the top edge ops.
   ids_dbf_emit u_emit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .mb_start     (start_mb),
-      .flush_start  (pair_end),
-      .running      (state == S_RUN),
-      .flushing     (state == S_FLUSH),
-      .mbaff        (mbaff),
-      .left_here    (left_here),
-      .left_half    (left_half),
-      .left_final   (left_final),
-      .left_field   (left_field),
-      .left_last_row(lt_last_row),
-      .left_mb_x    (lt_mb_x),
-      .left_y0      (lt_y0),
-      .top_here     (top_here),
-      .top_done     (top_done || (cur_bottom && !cur_field)),
-      .cur_mb_x     (cur.mb_x),
-      .cur_y0       (cur_y0),
-      .left_blk     (left_blk),
-      .top_blk      (top_blk),
-      .done         (emit_done),
-      .flush_done   (flush_done),
-      .pix          (pix)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mb_start       (start_mb),
+      .flush_start    (pair_end),
+      .running        (state == S_RUN),
+      .flushing       (state == S_FLUSH),
+      .mbaff          (mbaff),
+      .left_here      (left_here),
+      .left_half      (left_half),
+      .left_final     (left_final),
+      .luma_left_final((cur.mb_x == '0) || luma_left_done),
+      .left_busy      (left_reading),
+      .left_field     (left_field),
+      .left_last_row  (lt_last_row),
+      .left_mb_x      (lt_mb_x),
+      .left_y0        (lt_y0),
+      .top_here       (top_here),
+      .luma_top_done  (luma_top_done || (cur_bottom && !cur_field)),
+      .top_done       (top_done || (cur_bottom && !cur_field)),
+      .top_busy       (top_reading),
+      .store_here     (ls_here && (state == S_RUN)),
+      .cur_mb_x       (cur.mb_x),
+      .cur_y0         (cur_y0),
+      .row_rd         (row_rd),
+      .row_top        (row_top),
+      .row_mb         (row_mb),
+      .row_chroma     (row_chroma),
+      .row_n          (row_n),
+      .row_data       (row_data),
+      .store_row      (store_row),
+      .store_chroma   (store_chroma),
+      .store_n        (store_n),
+      .store_ready    (store_ready),
+      .done           (emit_done),
+      .flush_done     (flush_done),
+      .pix            (pix)
   );
 
 endmodule

@@ -3,9 +3,11 @@
 // ============================================================================
 
 // Ops issue in a fixed order and pass through decode, read and two filter
-// stages. Ops that share samples are at least four cycles apart, which covers
-// the three-cycle read-to-write latency, so the pipeline needs no hazard
-// check.
+// stages. The banks' registered read is the read stage register, so an op
+// writes its slices three cycles after its read. Ops that share slices are at
+// least four cycles apart, which covers that latency, so the pipeline needs no
+// hazard check. An op is read once and written once, whole slices with the
+// unchanged samples as read, after its last line group.
 module ids_dbf_edge
   import ids_pkg::*;
   import ids_dbf_pkg::*;
@@ -23,11 +25,16 @@ module ids_dbf_edge
     input  logic                   left_field,
     input  logic                   above_field,
     input  logic                   has_top,
+    input  logic                   top_ready,
     input  edge_par_t   [1:0]      left_par,
     input  edge_par_t   [1:0]      top_par,
     input  edge_par_t              pair_bottom,
     input  logic signed [4:0]      cb_offset,
     input  logic signed [4:0]      cr_offset,
+    output logic                   rd_valid,
+    output logic                   top_reading,
+    output logic                   left_reading,
+    output logic                   rd_p_en,
     output logic        [1:0]      rd_p_src,
     output logic                   rd_p_mb,
     output logic        [3:0][6:0] rd_p_ptr,
@@ -41,9 +48,11 @@ module ids_dbf_edge
     output logic        [3:0][6:0] wb_q_ptr,
     output slice_t      [3:0]      wb_p_data,
     output slice_t      [3:0]      wb_q_data,
-    output logic        [3:0][3:0] wb_p_mask,
-    output logic        [3:0][3:0] wb_q_mask,
+    output logic        [3:0]      wb_p_en,
+    output logic        [3:0]      wb_q_en,
+    output logic                   luma_left_done,
     output logic                   left_done,
+    output logic                   luma_top_done,
     output logic                   top_done,
     output logic                   ops_done
 );
@@ -53,6 +62,7 @@ module ids_dbf_edge
   localparam int unsigned OP_W = 6;
   localparam logic [OP_W-1:0] OP_LUMA_TOP_LAST = OP_W'(27);
   localparam logic [OP_W-1:0] OP_CHROMA_TOP_LAST = OP_W'(47);
+  localparam logic [OP_W-1:0] OP_LUMA_LEFT_LAST = OP_W'(3);
   localparam logic [OP_W-1:0] OP_LEFT_LAST = OP_W'(7);
   localparam logic [OP_W-1:0] OP_LAST = OP_W'(55);
 
@@ -80,11 +90,14 @@ module ids_dbf_edge
   logic [        3:0][3:0] op_q_luma_row;
   logic [        1:0]      op_bs_slot;
   logic [        5:0]      op_t_last;
+  logic [        5:0]      op_lt_last;
 
   assign two_pass = !cur_field && !cur_bottom && above_field;
   assign op_t_last = two_pass ? 6'd51 : 6'd47;
+  assign op_lt_last = two_pass ? 6'd31 : 6'd27;
 
-  assign issue = run && !ops_issued;
+  // The horizontal edges wait for the rows above
+  assign issue = run && !ops_issued && (op_n < OP_W'(24) || top_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -216,8 +229,17 @@ module ids_dbf_edge
     end
   end
 
+  // The left macroblock of a picture's first column is absent and its slot
+  // may be stale, so those reads are dropped. Line groups after the first
+  // reuse the read data, which the banks hold.
+  assign rd_valid = ds_valid && (ds_g == '0);
+
+  // Every group of an op that reads the rows above keeps their bank outputs
+  assign top_reading = ds_valid && (ds_p_src == SRC_TOP);
+  assign left_reading = ds_valid && (ds_p_src == SRC_LEFT);
+  assign rd_p_en = !(ds_p_src == SRC_LEFT && cur.mb_x == '0);
   assign rd_p_src = ds_p_src;
-  assign rd_p_mb  = ds_p_mb;
+  assign rd_p_mb = ds_p_mb;
   assign rd_p_ptr = ds_p_ptr;
   assign rd_q_ptr = ds_q_ptr;
 
@@ -236,9 +258,12 @@ module ids_dbf_edge
   blk_t                    rs_p;
   blk_t                    rs_q;
   logic [  LINES-1:0][2:0] rs_bs;
-  logic [        7:0]      rs_alpha;
-  logic [        4:0]      rs_beta;
-  logic [        2:0][4:0] rs_tc0;
+
+  assign rs_p = p_read;
+  assign rs_q = q_read;
+  logic [7:0]      rs_alpha;
+  logic [4:0]      rs_beta;
+  logic [2:0][4:0] rs_tc0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) rs_valid <= 1'b0;
@@ -255,8 +280,6 @@ module ids_dbf_edge
       rs_p_mb     <= ds_p_mb;
       rs_p_ptr    <= ds_p_ptr;
       rs_q_ptr    <= ds_q_ptr;
-      rs_p        <= p_read;
-      rs_q        <= q_read;
       rs_bs       <= ds_bs;
       rs_alpha    <= ds_alpha;
       rs_beta     <= ds_beta;
@@ -320,6 +343,8 @@ module ids_dbf_edge
   logic                    f1_p_mb;
   logic [        3:0][6:0] f1_p_ptr;
   logic [        3:0][6:0] f1_q_ptr;
+  logic [  LINES-1:0][7:0] f1_p3;
+  logic [  LINES-1:0][7:0] f1_q3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) f1_valid <= 1'b0;
@@ -336,44 +361,95 @@ module ids_dbf_edge
       f1_p_mb     <= rs_p_mb;
       f1_p_ptr    <= rs_p_ptr;
       f1_q_ptr    <= rs_q_ptr;
+      for (int k = 0; k < LINES; k++) begin
+        f1_p3[k] <= line_p[k][3];
+        f1_q3[k] <= line_q[k][3];
+      end
     end
   end
 
-  // Write-back of the changed samples; chroma changes p0 and q0 only
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+  // Lines of earlier groups wait in registers until the last group of the op
+  logic [3:0][2:0][7:0] all_p;
+  logic [3:0][2:0][7:0] all_q;
+  logic [3:0][7:0]      all_p3;
+  logic [3:0][7:0]      all_q3;
+  logic [3:0]           all_filtered;
+  logic [3:0][2:0][7:0] held_p;
+  logic [3:0][2:0][7:0] held_q;
+  logic [3:0][7:0]      held_p3;
+  logic [3:0][7:0]      held_q3;
+  logic [3:0]           held_filtered;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_hold
+    for (genvar k = 0; k < LINES; k++) begin : g_line
+      localparam int unsigned L = g * LINES + k;
+
+      always_ff @(posedge clk) begin
+        if (f1_valid && f1_g == GROUP_W'(g)) begin
+          held_p[L]        <= out_p[k];
+          held_q[L]        <= out_q[k];
+          held_p3[L]       <= f1_p3[k];
+          held_q3[L]       <= f1_q3[k];
+          held_filtered[L] <= out_filtered[k];
+        end
+      end
+
+      assign all_p[L]        = (f1_g == GROUP_W'(g)) ? out_p[k] : held_p[L];
+      assign all_q[L]        = (f1_g == GROUP_W'(g)) ? out_q[k] : held_q[L];
+      assign all_p3[L]       = (f1_g == GROUP_W'(g)) ? f1_p3[k] : held_p3[L];
+      assign all_q3[L]       = (f1_g == GROUP_W'(g)) ? f1_q3[k] : held_q3[L];
+      assign all_filtered[L] = (f1_g == GROUP_W'(g)) ? out_filtered[k] : held_filtered[L];
+    end
+  end
+
+  // Slice i of a vertical edge is line i, p3 first and q0 first. Slice i of
+  // a horizontal edge is the row of depth 3 - i (p) or i (q); the p3 and q3
+  // rows never change, and chroma changes the p0 and q0 rows only.
   always_comb begin
-    logic [1:0] line;
-    logic [3:0] at;
-    wb_valid  = f1_valid;
+    wb_valid  = f1_valid && (f1_g == GROUP_W'(GROUPS - 1));
     wb_p_src  = f1_p_src;
     wb_p_mb   = f1_p_mb;
     wb_p_ptr  = f1_p_ptr;
     wb_q_ptr  = f1_q_ptr;
     wb_p_data = '0;
     wb_q_data = '0;
-    wb_p_mask = '0;
-    wb_q_mask = '0;
-    for (int k = 0; k < LINES; k++) begin
-      line = 2'(int'(f1_g) * LINES + k);
-      for (int d = 0; d < 3; d++) begin
-        if (d == 0 || !f1_chroma) begin
-          at = pos(f1_vertical, 1'b1, line, 2'(d));
-          wb_p_data[at[3:2]][at[1:0]] = out_p[k][d];
-          wb_p_mask[at[3:2]][at[1:0]] = out_filtered[k];
-          at = pos(f1_vertical, 1'b0, line, 2'(d));
-          wb_q_data[at[3:2]][at[1:0]] = out_q[k][d];
-          wb_q_mask[at[3:2]][at[1:0]] = out_filtered[k];
+    wb_p_en   = '0;
+    wb_q_en   = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (f1_vertical) begin
+        wb_p_data[i][0] = all_p3[i];
+        wb_q_data[i][3] = all_q3[i];
+        for (int d = 0; d < 3; d++) begin
+          wb_p_data[i][3-d] = all_p[i][d];
+          wb_q_data[i][d]   = all_q[i][d];
         end
+        wb_p_en[i] = all_filtered[i];
+        wb_q_en[i] = all_filtered[i];
+      end else begin
+        for (int k = 0; k < 4; k++) begin
+          if (i > 0) wb_p_data[i][k] = all_p[k][3-i];
+          if (i < 3) wb_q_data[i][k] = all_q[k][i];
+        end
+        wb_p_en[i] = (|all_filtered) && (f1_chroma ? (i == 3) : (i > 0));
+        wb_q_en[i] = (|all_filtered) && (f1_chroma ? (i == 0) : (i < 3));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_mb) begin
+      luma_left_done <= 1'b0;
       left_done <= 1'b0;
-      top_done  <= 1'b0;
-      ops_done  <= 1'b0;
+      luma_top_done <= 1'b0;
+      top_done <= 1'b0;
+      ops_done <= 1'b0;
     end else if (f1_valid && f1_g == GROUP_W'(GROUPS - 1)) begin
+      if (f1_n == OP_LUMA_LEFT_LAST) luma_left_done <= 1'b1;
       if (f1_n == OP_LEFT_LAST) left_done <= 1'b1;
+      if (f1_n == op_lt_last) luma_top_done <= 1'b1;
       if (f1_n == op_t_last) top_done <= 1'b1;
       if (f1_n == OP_LAST) ops_done <= 1'b1;
     end

@@ -203,8 +203,9 @@ module ids_dbf_op
         if (mbaff && cur_bottom && !cur_field) begin
           p_ptr[i] = chroma_slice(comp, 3'(4 + i), m[0]);
         end else if (two_pass || (mbaff && cur_field)) begin
-          // p1 and p0 of one field; p3 and p2 are never read
-          p_ptr[i] = top_chroma_slice(comp, (i >= 2) ? {i == 3, b} : {1'b0, b}, m[0]);
+          // p1 and p0 of one field. p3 and p2 are never used, and take the
+          // other field's rows so that the four slices fall in four banks.
+          p_ptr[i] = top_chroma_slice(comp, {i[0], b ^ !i[1]}, m[0]);
         end else begin
           p_ptr[i] = top_chroma_slice(comp, 2'(i), m[0]);
         end

@@ -14,6 +14,9 @@ package ids_dbf_pkg;
   localparam int unsigned NUM_BLKS = 24;
   localparam int unsigned TOP_BLKS = 12;
 
+  // Macroblock slots of the sample banks
+  localparam int unsigned MB_SLOT_W = 4;
+
   typedef logic [15:0][7:0] blk_t;
   typedef logic [3:0][7:0] slice_t;
 

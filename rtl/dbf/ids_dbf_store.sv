@@ -4,34 +4,37 @@
 
 // One word per MB or pair column: the last eight luma and four chroma rows
 // in picture order, and the parameters of the bottom blocks of both
-// macroblocks. A read of the column written in the same cycle takes the
-// written word (one-column pictures). In the small build the words of
-// pictures wider than the window travel through the row spill engine.
+// macroblocks. The rows are collected from the row reads of the left pass
+// into the word register, which holds the word after it is written. In the
+// small build the words of pictures wider than the window travel through the
+// row spill engine.
 module ids_dbf_store
   import ids_pkg::*;
   import ids_dbf_pkg::*;
 #(
     parameter bit SMALL = 1'b0
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               pic_start,
-    input  logic              [        MB_X_W:0]               width,
-    input  logic                                               mbaff,
-    input  logic                                               left_field,
-    input  blk_t              [             1:0][NUM_BLKS-1:0] left_blk,
-    input  edge_par_t         [             1:0]               left_bottom,
-    input  logic                                               wr_en,
-    input  logic              [        MB_X_W:0]               wr_addr,
-    output logic                                               wr_ready,
-    input  logic                                               rd_en,
-    input  logic              [      MB_Y_W-1:0]               rd_row,
-    input  logic              [        MB_X_W:0]               rd_addr,
-    output logic                                               rd_ready,
-    output logic                                               top_load,
-    output logic              [128*TOP_BLKS-1:0]               top_data,
-    output edge_par_t         [             1:0]               top_bottom,
-           ids_spill_if.store                                  spill
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 pic_start,
+    input  logic              [        MB_X_W:0] width,
+    input  logic                                 row_valid,
+    input  logic                                 row_chroma,
+    input  logic              [             2:0] row_n,
+    input  slice_t            [             3:0] row_data,
+    input  edge_par_t         [             1:0] left_bottom,
+    input  logic                                 wr_en,
+    input  logic              [        MB_X_W:0] wr_addr,
+    output logic                                 wr_ready,
+    input  logic                                 rd_en,
+    input  logic              [      MB_Y_W-1:0] rd_row,
+    input  logic              [        MB_X_W:0] rd_addr,
+    output logic                                 rd_ready,
+    output logic                                 top_load,
+    output logic              [128*TOP_BLKS-1:0] top_data,
+    output edge_par_t         [             1:0] top_bottom,
+    output logic              [128*TOP_BLKS-1:0] word_rows,
+           ids_spill_if.store                    spill
 );
 
   localparam int unsigned PAR_W = $bits(edge_par_t);
@@ -39,48 +42,38 @@ module ids_dbf_store
 
   logic [LS_W-1:0] wr_data;
   logic [LS_W-1:0] rd_data;
-  logic            bypass;
-  logic [LS_W-1:0] bypass_data;
-  logic [LS_W-1:0] word;
 
   // ==========================================================================
   // Word of the left pair
   // ==========================================================================
-  always_comb begin
-    logic [4:0] y;
-    logic       m;
-    logic [3:0] r;
-    wr_data = '0;
-    for (int t = 0; t < 8; t++) begin
-      y = 5'(24 + t);
-      if (!mbaff) {m, r} = {1'b0, 4'(8 + t)};
-      else if (left_field) {m, r} = {y[0], y[4:1]};
-      else {m, r} = y;
-      for (int c = 0; c < 4; c++) begin
-        wr_data[128*(4*(t/4)+c)+32*(t%4)+:32] = left_blk[m][luma_blk(2'(c), r[3:2])][4*r[1:0]+:4];
+  // Luma row t is block {t[2], column}, chroma row t block 8 + 2 x component
+  // + column, each at row t[1:0]
+  for (genvar t = 0; t < 8; t++) begin : g_luma_row
+    for (genvar c = 0; c < 4; c++) begin : g_col
+      always_ff @(posedge clk) begin
+        if (row_valid && !row_chroma && row_n == 3'(t))
+          word_rows[128*(4*(t/4)+c)+32*(t%4)+:32] <= row_data[c];
       end
     end
-    for (int t = 0; t < 4; t++) begin
-      y = 5'(12 + t);
-      if (!mbaff) {m, r} = {1'b0, 4'(4 + t)};
-      else if (left_field) {m, r} = {y[0], 1'b0, y[3:1]};
-      else {m, r} = {y[3], 1'b0, y[2:0]};
-      for (int comp = 0; comp < 2; comp++) begin
-        for (int c = 0; c < 2; c++) begin
-          wr_data[128*(8+2*comp+c)+32*t+:32] = left_blk[m][16+4*comp+2*r[2]+c][4*r[1:0]+:4];
-        end
-      end
-    end
-    wr_data[LS_W-1-:2*PAR_W] = left_bottom;
   end
 
+  for (genvar t = 0; t < 4; t++) begin : g_chroma_row
+    for (genvar c = 0; c < 4; c++) begin : g_col
+      always_ff @(posedge clk) begin
+        if (row_valid && row_chroma && row_n[1:0] == 2'(t))
+          word_rows[128*(8+c)+32*t+:32] <= row_data[c];
+      end
+    end
+  end
+
+  assign wr_data = {left_bottom, word_rows};
+
   // ==========================================================================
-  // RAM and bypass
+  // RAM
   // ==========================================================================
   always_ff @(posedge clk) begin
-    top_load    <= rd_en;
-    bypass      <= rd_en && wr_en && (wr_addr == rd_addr);
-    bypass_data <= wr_data;
+    if (!rst_n) top_load <= 1'b0;
+    else top_load <= rd_en;
   end
 
   ids_line_store #(
@@ -104,8 +97,7 @@ module ids_dbf_store
       .spill    (spill)
   );
 
-  assign word       = bypass ? bypass_data : rd_data;
-  assign top_data   = word[128*TOP_BLKS-1:0];
-  assign top_bottom = word[LS_W-1-:2*PAR_W];
+  assign top_data   = rd_data[128*TOP_BLKS-1:0];
+  assign top_bottom = rd_data[LS_W-1-:2*PAR_W];
 
 endmodule

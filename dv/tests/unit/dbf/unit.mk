@@ -26,7 +26,7 @@ test-dbf-large test-dbf-small: test-dbf-%: $(BUILD)/unit/dbf_%/Vtb_dbf $(DBF_MOD
 $(BUILD)/unit/dbf_%/Vtb_dbf: $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --cc --exe --build --assert -j $(JOBS) -Wno-fatal \
-	  -CFLAGS -O1 --top-module tb_dbf -GSMALL=$(if $(filter small,$*),1,0) \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module tb_dbf -GSMALL=$(if $(filter small,$*),1,0) \
 	  --Mdir $(dir $@) -o Vtb_dbf $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
 
 TEST_TARGETS += test-dbf

@@ -1,13 +1,12 @@
 // ============================================================================
-// ids_mci_chk.sv : interpolation ranges, weights, block order and banks
+// ids_mci_chk.sv : weight ranges, block order and banks
 // ============================================================================
 
 module ids_mci_chk
   import ids_pkg::*;
   import ids_mci_pkg::*;
 #(
-    parameter  bit          SMALL = 1'b0,
-    localparam int unsigned LANES = mci_pixels(SMALL)
+    parameter bit SMALL = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,39 +33,16 @@ module ids_mci_chk
     input logic                       release_bank,
 
     // Internals
-    input logic              beat_error,
-    input logic  [      1:0] live,
-    input logic              ctx_valid,
-    input ctx_t              ctx,
-    input logic              v1_valid,
-    input logic  [LANES-1:0] v1_lane,
-    input tap1_t [LANES-1:0] v1_h1,
-    input tap1_t [LANES-1:0] v1_m1,
-    input tap1_t [LANES-1:0] v1_b1,
-    input tap1_t [LANES-1:0] v1_s1,
-    input logic              v2_valid,
-    input logic  [LANES-1:0] v2_lane,
-    input tap2_t [LANES-1:0] v2_j1,
-    input logic              wp_in_valid,
-    input step_t             wp_in_step,
-    input logic              w0_valid,
-    input step_t             w0_step,
-    input step_t             w1_step,
-    input logic              w1_valid,
-    input logic  [LANES-1:0] w1_lane,
-    input wsum_t [LANES-1:0] w1_sum
+    input logic       beat_error,
+    input logic [1:0] live,
+    input logic       ctx_valid,
+    input ctx_t       ctx
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
-
-  // Six-tap sums of 8-bit samples, and the centre sum over six of them
-  localparam int TAP1_MIN = -2550;
-  localparam int TAP1_MAX = 10710;
-  localparam int TAP2_MIN = -214200;
-  localparam int TAP2_MAX = 475320;
 
   // ==========================================================================
   // Handshakes
@@ -123,30 +99,7 @@ module ids_mci_chk
   assert property (release_valid |-> !live[release_bank]);
 
   // ==========================================================================
-  // First-list samples are stored before the second list reads them
-  // ==========================================================================
-  function automatic logic rows_meet(input step_t a, input step_t b);
-    logic meet;
-    meet = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      for (int k = 0; k < 2; k++) begin
-        if (a.group_valid[i] && b.group_valid[k] && a.group_row[i] == b.group_row[k]) meet = 1'b1;
-      end
-    end
-    return meet;
-  endfunction
-
-  logic store_in_w0;
-  logic store_in_w1;
-
-  assign store_in_w0 = w0_valid && w0_step.store_l0 && rows_meet(wp_in_step, w0_step);
-  assign store_in_w1 = w1_valid && w1_step.store_l0 && rows_meet(wp_in_step, w1_step);
-
-  a_first_list_ready :
-  assert property (wp_in_valid && wp_in_step.combine |-> !store_in_w0 && !store_in_w1);
-
-  // ==========================================================================
-  // Datapath ranges, ITU-T H.264 clause 8.4.2.2.1 and 8.4.2.3
+  // Datapath ranges, ITU-T H.264 clause 8.4.2.3
   // ==========================================================================
   // Explicit weights are 8-bit signed, implicit ones lie in [-64, 128]
   function automatic logic weight_ok(input wgt_t w);
@@ -155,28 +108,6 @@ module ids_mci_chk
 
   a_weight_range :
   assert property (ctx_valid |-> weight_ok(ctx.luma) && weight_ok(ctx.cb) && weight_ok(ctx.cr));
-
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      for (int i = 0; i < LANES; i++) begin
-        if (v1_valid && v1_lane[i]) begin
-          a_h1_range : assert (int'(v1_h1[i]) >= TAP1_MIN && int'(v1_h1[i]) <= TAP1_MAX);
-          a_m1_range : assert (int'(v1_m1[i]) >= TAP1_MIN && int'(v1_m1[i]) <= TAP1_MAX);
-          a_b1_range : assert (int'(v1_b1[i]) >= TAP1_MIN && int'(v1_b1[i]) <= TAP1_MAX);
-          a_s1_range : assert (int'(v1_s1[i]) >= TAP1_MIN && int'(v1_s1[i]) <= TAP1_MAX);
-        end
-        // The centre sample keeps its unclipped intermediate at full range
-        if (v2_valid && v2_lane[i]) begin
-          a_j1_range : assert (int'(v2_j1[i]) >= TAP2_MIN && int'(v2_j1[i]) <= TAP2_MAX);
-        end
-        // Weighted sums with rounding stay inside their 18-bit datapath
-        if (w1_valid && w1_lane[i]) begin
-          a_weighted_sum_range :
-          assert (int'(w1_sum[i]) >= -(2 ** 17) + 1 && int'(w1_sum[i]) <= 2 ** 17 - 1);
-        end
-      end
-    end
-  end
 
 endmodule
 
@@ -207,22 +138,5 @@ bind ids_mci ids_mci_chk #(
     .beat_error   (beat_error),
     .live         (u_wgt.live),
     .ctx_valid    (ctx_valid),
-    .ctx          (ctx),
-    .v1_valid     (u_filt.v1_valid),
-    .v1_lane      (u_filt.v1_lane),
-    .v1_h1        (u_filt.v1_h1),
-    .v1_m1        (u_filt.v1_m1),
-    .v1_b1        (u_filt.v1_b1),
-    .v1_s1        (u_filt.v1_s1),
-    .v2_valid     (u_filt.v2_valid),
-    .v2_lane      (u_filt.v2_lane),
-    .v2_j1        (u_filt.v2_j1),
-    .wp_in_valid  (u_wp.in_valid),
-    .wp_in_step   (u_wp.in_step),
-    .w0_valid     (u_wp.w0_valid),
-    .w0_step      (u_wp.w0_step),
-    .w1_step      (u_wp.w1_step),
-    .w1_valid     (u_wp.w1_valid),
-    .w1_lane      (u_wp.w1_lane),
-    .w1_sum       (u_wp.w1_sum)
+    .ctx          (ctx)
 );

@@ -126,7 +126,7 @@ module ids_mci
   logic                           wr_slot;
   logic [1:0][BUF_ROW_W-1:0]      wr_row;
   logic [1:0][         15:0][7:0] wr_data;
-  logic [1:0][         15:0]      wr_mask;
+  logic [1:0][          3:0]      wr_mask;
   logic                           done_valid;
   logic                           done_slot;
 

@@ -43,7 +43,8 @@ module ids_ref_chk
     input logic                                                  idle,
     input logic [TAG_BANKS-1:0][ SETS-1:0][WAYS-1:0][LOCK_W-1:0] line_lock,
     input logic [TAG_BANKS-1:0]                                  lock_inc,
-    input logic [TAG_BANKS-1:0][LOC_W-1:0]                       lock_inc_loc,
+    input logic [TAG_BANKS-1:0][SET_W-1:0]                       lock_inc_set,
+    input logic [TAG_BANKS-1:0][WAY_W-1:0]                       lock_inc_way,
     input logic [TAG_BANKS-1:0]                                  lock_dec,
     input logic [TAG_BANKS-1:0][LOC_W-1:0]                       lock_dec_loc
 );
@@ -158,6 +159,13 @@ module ids_ref_chk
   // ==========================================================================
   // Line locks
   // ==========================================================================
+  // A bank locks a line of the set it looks up
+  logic [TAG_BANKS-1:0][LOC_W-1:0] lock_inc_loc;
+
+  always_comb begin
+    for (int b = 0; b < TAG_BANKS; b++) lock_inc_loc[b] = {lock_inc_set[b], lock_inc_way[b]};
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < TAG_BANKS; b++) begin
@@ -176,6 +184,7 @@ module ids_ref_chk
 
 endmodule
 
+// verilog_format: off
 bind ids_ref ids_ref_chk #(
     .SMALL(SMALL)
 ) u_ids_ref_chk (
@@ -204,9 +213,20 @@ bind ids_ref ids_ref_chk #(
     .pix_two     (pix.two),
     .pix_last    (pix.last),
     .idle        (idle),
-    .line_lock   (u_tag.line_lock),
+    .line_lock   ({
+        u_tag.g_bank[7].u_bank.line_lock,
+        u_tag.g_bank[6].u_bank.line_lock,
+        u_tag.g_bank[5].u_bank.line_lock,
+        u_tag.g_bank[4].u_bank.line_lock,
+        u_tag.g_bank[3].u_bank.line_lock,
+        u_tag.g_bank[2].u_bank.line_lock,
+        u_tag.g_bank[1].u_bank.line_lock,
+        u_tag.g_bank[0].u_bank.line_lock
+    }),
     .lock_inc    (u_tag.lock_inc),
-    .lock_inc_loc(u_tag.lock_inc_loc),
+    .lock_inc_set(u_tag.look_set),
+    .lock_inc_way(u_tag.lock_inc_way),
     .lock_dec    (u_tag.lock_dec),
     .lock_dec_loc(u_tag.lock_dec_loc)
 );
+// verilog_format: on

@@ -26,7 +26,16 @@ module ids_ref_lock_chk
     input logic [        3:0][  LOC_W-1:0] unlock_loc,
     input logic                            idle,
 
-    input logic [TAG_BANKS-1:0][SETS-1:0][WAYS-1:0][LOCK_W-1:0] line_lock
+    input logic                    query_valid,
+    input logic [3:0]              query_need,
+    input logic [3:0][TBANK_W-1:0] query_tbank,
+
+    input logic                                                    beat_valid,
+    input logic [          3:0]                                    beat_need,
+    input logic [          3:0][TBANK_W-1:0]                       beat_tbank,
+    input logic [TAG_BANKS-1:0]                                    look_valid,
+    input logic [TAG_BANKS-1:0][        1:0]                       look_line,
+    input logic [TAG_BANKS-1:0][   SETS-1:0][WAYS-1:0][LOCK_W-1:0] line_lock
 );
 
   default clocking cb @(posedge clk);
@@ -146,6 +155,54 @@ module ids_ref_lock_chk
     end
   end
 
+  // ==========================================================================
+  // Bank ports
+  // ==========================================================================
+  // Each tag bank serves one lookup, one presence query and one release a
+  // cycle. Every needed line of the beat in T1 must reach its own bank's
+  // port, and no port may carry a line that is not needed there.
+  logic lookups_apart;
+  logic lookups_served;
+  logic queries_apart;
+  logic releases_apart;
+
+  always_comb begin
+    lookups_apart  = 1'b1;
+    lookups_served = 1'b1;
+    queries_apart  = 1'b1;
+    releases_apart = 1'b1;
+    for (int l = 0; l < 4; l++) begin
+      for (int m = l + 1; m < 4; m++) begin
+        if (query_need[l] && query_need[m] && query_tbank[l] == query_tbank[m])
+          queries_apart = 1'b0;
+        if (beat_need[l] && beat_need[m] && beat_tbank[l] == beat_tbank[m]) lookups_apart = 1'b0;
+        if (unlock[l] && unlock[m] && unlock_tbank[l] == unlock_tbank[m]) releases_apart = 1'b0;
+      end
+      if (beat_valid && beat_need[l]
+          && !(look_valid[beat_tbank[l]] && look_line[beat_tbank[l]] == 2'(l))) begin
+        lookups_served = 1'b0;
+      end
+    end
+    for (int b = 0; b < TAG_BANKS; b++) begin
+      if (look_valid[b] && !(beat_valid && beat_need[look_line[b]]
+                             && beat_tbank[look_line[b]] == TBANK_W'(b))) begin
+        lookups_served = 1'b0;
+      end
+    end
+  end
+
+  a_lookup_apart :
+  assert property (beat_valid |-> lookups_apart);
+
+  a_lookup_served :
+  assert property (lookups_served);
+
+  a_query_apart :
+  assert property (query_valid |-> queries_apart);
+
+  a_release_apart :
+  assert property (releases_apart);
+
   a_entry_banks :
   assert property (queue_push && pushed.use1 |-> pushed.rb0 != pushed.rb1);
 
@@ -166,6 +223,7 @@ module ids_ref_lock_chk
 
 endmodule
 
+// verilog_format: off
 bind ids_ref ids_ref_lock_chk #(
     .SMALL(SMALL)
 ) u_ids_ref_lock_chk (
@@ -181,5 +239,23 @@ bind ids_ref ids_ref_lock_chk #(
     .unlock_tbank(unlock_tbank),
     .unlock_loc  (unlock_loc),
     .idle        (idle),
-    .line_lock   (u_tag.line_lock)
+    .query_valid (u_data.head_valid),
+    .query_need  (query_need),
+    .query_tbank (query_tbank),
+    .beat_valid  (u_tag.t1_valid),
+    .beat_need   (u_tag.t1_need),
+    .beat_tbank  (u_tag.t1_tbank),
+    .look_valid  (u_tag.look_valid),
+    .look_line   (u_tag.look_line),
+    .line_lock   ({
+        u_tag.g_bank[7].u_bank.line_lock,
+        u_tag.g_bank[6].u_bank.line_lock,
+        u_tag.g_bank[5].u_bank.line_lock,
+        u_tag.g_bank[4].u_bank.line_lock,
+        u_tag.g_bank[3].u_bank.line_lock,
+        u_tag.g_bank[2].u_bank.line_lock,
+        u_tag.g_bank[1].u_bank.line_lock,
+        u_tag.g_bank[0].u_bank.line_lock
+    })
 );
+// verilog_format: on

@@ -29,6 +29,7 @@ module ids_ref_tag_formal
     input logic [  LOC_W-1:0] present_loc,
 
     input logic                    queue_ready,
+    input logic [3:0]              query_need,
     input logic [3:0][TBANK_W-1:0] query_tbank,
     input logic [3:0][  LOC_W-1:0] query_loc,
     input logic [3:0]              unlock,
@@ -100,6 +101,7 @@ module ids_ref_tag_formal
       .queue_push   (queue_push),
       .queue_ready  (queue_ready),
       .queue_entry  (queue_entry),
+      .query_need   (query_need),
       .query_tbank  (query_tbank),
       .query_loc    (query_loc),
       .query_present(query_present),
@@ -168,13 +170,18 @@ module ids_ref_tag_formal
   // ==========================================================================
   // Lock count of the watched line
   // ==========================================================================
-  logic [ SET_W-1:0] watch_set;
-  logic [ WAY_W-1:0] watch_way;
-  logic [LOCK_W-1:0] watch_lock;
+  logic [TAG_BANKS-1:0][SETS-1:0][WAYS-1:0][LOCK_W-1:0] bank_lock;
+  logic [    SET_W-1:0]                                 watch_set;
+  logic [    WAY_W-1:0]                                 watch_way;
+  logic [   LOCK_W-1:0]                                 watch_lock;
+
+  for (genvar b = 0; b < TAG_BANKS; b++) begin : g_bank_lock
+    assign bank_lock[b] = u_tag.g_bank[b].u_bank.line_lock;
+  end
 
   assign watch_set  = watch_loc[LOC_W-1:WAY_W];
   assign watch_way  = watch_loc[WAY_W-1:0];
-  assign watch_lock = u_tag.line_lock[watch_tbank][watch_set][watch_way];
+  assign watch_lock = bank_lock[watch_tbank][watch_set][watch_way];
 
   // ==========================================================================
   // Environment
@@ -234,11 +241,34 @@ module ids_ref_tag_formal
   end
 
   // ==========================================================================
+  // Bank ports
+  // ==========================================================================
+  // Every needed line of the beat in T1 reaches the lookup port of its own
+  // tag bank, and a port carries only such a line, so no lookup is lost,
+  // served twice or served to another beat.
+  logic lookups_served;
+
+  always_comb begin
+    lookups_served = 1'b1;
+    for (int l = 0; l < 4; l++) begin
+      if (u_tag.t1_valid && u_tag.t1_need[l]
+          && !(u_tag.look_valid[u_tag.t1_tbank[l]] && u_tag.look_line[u_tag.t1_tbank[l]] == 2'(l)))
+        lookups_served = 1'b0;
+    end
+    for (int b = 0; b < TAG_BANKS; b++) begin
+      if (u_tag.look_valid[b] && !(u_tag.t1_valid && u_tag.t1_need[u_tag.look_line[b]]
+                                   && u_tag.t1_tbank[u_tag.look_line[b]] == TBANK_W'(b)))
+        lookups_served = 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (rst_n) begin
       p_entry_banks : assert (!(queue_push && entry.use1) || entry.rb0 != entry.rb1);
+      p_lookup_served : assert (lookups_served);
       p_lock_count : assert (8'(watch_lock) == held);
       p_victim_free : assert (!alloc_watch || held == '0);
     end

@@ -27,7 +27,7 @@ data: abc pdr
 order: abc bmc3
 
 [script]
-tag: read_slang -G SMALL=1 --top ids_ref_tag_formal ids_pkg.sv ids_ref_pkg.sv ids_ram_1r1w.sv ids_ref_tag.sv ids_ref_tag_formal.sv
+tag: read_slang -G SMALL=1 --top ids_ref_tag_formal ids_pkg.sv ids_ref_pkg.sv ids_ram_1r1w.sv ids_ref_tag_bank.sv ids_ref_tag.sv ids_ref_tag_formal.sv
 data: read_slang -G SMALL=1 -G ORDER=0 --top ids_ref_data_formal ids_pkg.sv ids_ref_pkg.sv ids_refpix_if.sv ids_fifo.sv ids_ram_1r1w.sv ids_ref_queue.sv ids_ref_data.sv ids_ref_data_formal.sv
 order: read_slang -G SMALL=1 -G ORDER=1 --top ids_ref_data_formal ids_pkg.sv ids_ref_pkg.sv ids_refpix_if.sv ids_fifo.sv ids_ram_1r1w.sv ids_ref_queue.sv ids_ref_data.sv ids_ref_data_formal.sv
 tag: prep -top ids_ref_tag_formal
@@ -40,6 +40,7 @@ order: prep -top ids_ref_data_formal
 ../../rtl/if/ids_refpix_if.sv
 ../../rtl/common/ids_fifo.sv
 ../../rtl/common/ids_ram_1r1w.sv
+../../rtl/ref/ids_ref_tag_bank.sv
 ../../rtl/ref/ids_ref_tag.sv
 ../../rtl/ref/ids_ref_queue.sv
 ../../rtl/ref/ids_ref_data.sv

@@ -55,6 +55,7 @@ module ids_ref
   logic                            queue_push;
   logic                            queue_ready;
   logic [ENTRY_W-1:0]              queue_entry;
+  logic [        3:0]              query_need;
   logic [        3:0][TBANK_W-1:0] query_tbank;
   logic [        3:0][  LOC_W-1:0] query_loc;
   logic [        3:0]              query_present;
@@ -87,6 +88,7 @@ module ids_ref
       .queue_push   (queue_push),
       .queue_ready  (queue_ready),
       .queue_entry  (queue_entry),
+      .query_need   (query_need),
       .query_tbank  (query_tbank),
       .query_loc    (query_loc),
       .query_present(query_present),
@@ -143,6 +145,7 @@ module ids_ref
       .queue_push   (queue_push),
       .queue_ready  (queue_ready),
       .queue_entry  (queue_entry),
+      .query_need   (query_need),
       .query_tbank  (query_tbank),
       .query_loc    (query_loc),
       .query_present(query_present),

@@ -21,6 +21,7 @@ module ids_ref_data
     input  logic [ENTRY_W-1:0] queue_entry,
 
     // Line presence and unlock
+    output logic [3:0]              query_need,
     output logic [3:0][TBANK_W-1:0] query_tbank,
     output logic [3:0][  LOC_W-1:0] query_loc,
     input  logic [3:0]              query_present,
@@ -94,6 +95,7 @@ module ids_ref_data
 
   assign line_need      = {head.use1 && head.x.need_b, head.use1, head.x.need_b, 1'b1};
 
+  assign query_need     = line_need;
   assign query_tbank[0] = {head.rb0, head.x.band[0]};
   assign query_tbank[1] = {head.rb0, !head.x.band[0]};
   assign query_tbank[2] = {head.rb1, head.x.band[0]};

@@ -41,6 +41,7 @@ module ids_ref_tag
     output logic                            queue_push,
     input  logic                            queue_ready,
     output logic [ENTRY_W-1:0]              queue_entry,
+    input  logic [        3:0]              query_need,
     input  logic [        3:0][TBANK_W-1:0] query_tbank,
     input  logic [        3:0][  LOC_W-1:0] query_loc,
     output logic [        3:0]              query_present,
@@ -51,38 +52,26 @@ module ids_ref_tag
 );
 
   localparam int unsigned LINE_ADDR_W = ADDR_W;
-  localparam logic [LOCK_W-1:0] LOCK_MAX = '1;
-
-  typedef logic [WAYS-1:0][TAG_W-1:0] set_word_t;
-
   typedef struct packed {
     logic    two;
     logic    last;
     xplace_t x;
   } tail_t;
 
-  // ==========================================================================
-  // Line state
-  // ==========================================================================
-  logic   [TAG_BANKS-1:0][ SETS-1:0][ WAYS-1:0]             line_valid;
-  logic   [TAG_BANKS-1:0][ SETS-1:0][ WAYS-1:0]             line_present;
-  logic   [TAG_BANKS-1:0][ SETS-1:0][ WAYS-1:0][LOCK_W-1:0] line_lock;
-  logic   [TAG_BANKS-1:0][ SETS-1:0][WAY_W-1:0]             next_victim;
-
-  logic                                                     en;
+  logic                           en;
 
   // ==========================================================================
   // C1: row clamping
   // ==========================================================================
-  logic                                                     c1_valid;
-  logic   [   SLOT_W-1:0]                                   c1_slot;
-  tail_t                                                    c1_beat;
-  logic   [          1:0][ROW_W-1:0]                        c1_row;
-  logic                                                     c1_use1;
+  logic                           c1_valid;
+  logic   [SLOT_W-1:0]            c1_slot;
+  tail_t                          c1_beat;
+  logic   [       1:0][ROW_W-1:0] c1_row;
+  logic                           c1_use1;
 
-  logic   [    ROW_W-1:0]                                   row_max;
-  coord_t [          1:0]                                   y_in;
-  logic   [          1:0][ROW_W-1:0]                        row_in;
+  logic   [ ROW_W-1:0]            row_max;
+  coord_t [       1:0]            y_in;
+  logic   [       1:0][ROW_W-1:0] row_in;
 
   // Last row of the addressed plane, frame rows or field rows
   always_comb begin
@@ -209,118 +198,127 @@ module ids_ref_tag
     end
   end
 
-  // Tag RAM, one set of four ways a word, one RAM per tag bank
-  logic      [TAG_BANKS-1:0]            tag_rd_en;
-  logic      [TAG_BANKS-1:0][SET_W-1:0] tag_rd_set;
-  set_word_t [TAG_BANKS-1:0]            tag_rd_word;
-  logic      [TAG_BANKS-1:0]            tag_wr_en;
-  logic      [TAG_BANKS-1:0][SET_W-1:0] tag_wr_set;
-  set_word_t [TAG_BANKS-1:0]            tag_wr_word;
+  // Every needed line of a beat names its own tag bank, so each bank gets
+  // at most one read
+  logic [TAG_BANKS-1:0]            read_en;
+  logic [TAG_BANKS-1:0][SET_W-1:0] read_set;
 
   always_comb begin
-    tag_rd_en  = '0;
-    tag_rd_set = '0;
-    for (int l = 0; l < 4; l++) begin
+    read_en  = '0;
+    read_set = '0;
+    for (int l = 3; l >= 0; l--) begin
       if (en && c3_valid && c3_need[l]) begin
-        tag_rd_en[c3_tbank[l]]  = 1'b1;
-        tag_rd_set[c3_tbank[l]] = c3_set[l];
+        read_en[c3_tbank[l]]  = 1'b1;
+        read_set[c3_tbank[l]] = c3_set[l];
       end
     end
   end
 
-  for (genvar b = 0; b < TAG_BANKS; b++) begin : g_tag_ram
-    ids_ram_1r1w #(
-        .WIDTH(WAYS * TAG_W),
-        .DEPTH(SETS)
-    ) u_tag_ram (
-        .clk    (clk),
-        .wr_en  (tag_wr_en[b]),
-        .wr_addr(tag_wr_set[b]),
-        .wr_data(tag_wr_word[b]),
-        .rd_en  (tag_rd_en[b]),
-        .rd_addr(tag_rd_set[b]),
-        .rd_data(tag_rd_word[b])
+  // ==========================================================================
+  // Tag banks
+  // ==========================================================================
+  logic [TAG_BANKS-1:0]            look_valid;
+  logic [TAG_BANKS-1:0][      1:0] look_line;
+  logic [TAG_BANKS-1:0][SET_W-1:0] look_set;
+  logic [TAG_BANKS-1:0][TAG_W-1:0] look_tag;
+  logic [TAG_BANKS-1:0]            look_hit;
+  logic [TAG_BANKS-1:0][WAY_W-1:0] look_hit_way;
+  logic [TAG_BANKS-1:0]            bank_victim_ok;
+  logic [TAG_BANKS-1:0][WAY_W-1:0] bank_victim;
+  logic [TAG_BANKS-1:0]            bank_full;
+  logic [TAG_BANKS-1:0]            bank_alloc;
+  logic [TAG_BANKS-1:0]            lock_inc;
+  logic [TAG_BANKS-1:0][WAY_W-1:0] lock_inc_way;
+  logic [TAG_BANKS-1:0]            lock_dec;
+  logic [TAG_BANKS-1:0][LOC_W-1:0] lock_dec_loc;
+  logic [TAG_BANKS-1:0]            bank_present_set;
+  logic [TAG_BANKS-1:0][LOC_W-1:0] bank_query_loc;
+  logic [TAG_BANKS-1:0]            bank_query_present;
+
+  for (genvar b = 0; b < TAG_BANKS; b++) begin : g_bank
+    ids_ref_tag_bank #(
+        .SMALL(SMALL)
+    ) u_bank (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .pic_start    (pic_start),
+        .read_en      (read_en[b]),
+        .read_set     (read_set[b]),
+        .look_valid   (look_valid[b]),
+        .look_set     (look_set[b]),
+        .look_tag     (look_tag[b]),
+        .look_hit     (look_hit[b]),
+        .look_hit_way (look_hit_way[b]),
+        .victim_ok    (bank_victim_ok[b]),
+        .victim       (bank_victim[b]),
+        .lock_full    (bank_full[b]),
+        .alloc        (bank_alloc[b]),
+        .lock_inc     (lock_inc[b]),
+        .lock_inc_way (lock_inc_way[b]),
+        .lock_dec     (lock_dec[b]),
+        .lock_dec_loc (lock_dec_loc[b]),
+        .present_set  (bank_present_set[b]),
+        .present_loc  (present_loc),
+        .query_loc    (bank_query_loc[b]),
+        .query_present(bank_query_present[b])
     );
   end
 
   // ==========================================================================
   // T1: hit detection, allocation and lock
   // ==========================================================================
-  logic                                       t1_valid;
-  tail_t                                      t1_beat;
-  logic                                       t1_use1;
-  logic      [          1:0][LINE_ADDR_W-1:0] t1_addr;
-  logic      [          3:0]                  t1_need;
-  logic      [          3:0][    TBANK_W-1:0] t1_tbank;
-  logic      [          3:0][      SET_W-1:0] t1_set;
-  logic      [          3:0][      TAG_W-1:0] t1_tag;
-  logic      [          3:0]                  t1_alloc_done;
-  logic      [          3:0][      WAY_W-1:0] t1_alloc_way;
+  logic                         t1_valid;
+  tail_t                        t1_beat;
+  logic                         t1_use1;
+  logic  [1:0][LINE_ADDR_W-1:0] t1_addr;
+  logic  [3:0]                  t1_need;
+  logic  [3:0][    TBANK_W-1:0] t1_tbank;
+  logic  [3:0][      SET_W-1:0] t1_set;
+  logic  [3:0][      TAG_W-1:0] t1_tag;
+  logic  [3:0]                  t1_alloc_done;
+  logic  [3:0][      WAY_W-1:0] t1_alloc_way;
 
-  // Writes of the cycle in which the next beat read its sets
-  logic      [TAG_BANKS-1:0]                  fwd_valid;
-  logic      [TAG_BANKS-1:0][      SET_W-1:0] fwd_set;
-  set_word_t [TAG_BANKS-1:0]                  fwd_word;
+  logic  [3:0]                  hit;
+  logic  [3:0][      WAY_W-1:0] hit_way;
+  logic  [3:0]                  resolved;
+  logic  [3:0][      WAY_W-1:0] way;
+  logic  [3:0]                  victim_ok;
+  logic  [3:0][      WAY_W-1:0] victim;
+  logic  [3:0]                  open_miss;
+  logic  [1:0]                  cand;
+  logic                         cand_any;
+  logic                         cand_pair;
+  logic                         do_alloc;
+  logic  [3:0]                  alloc_line;
+  logic                         lock_full;
+  logic                         finish;
 
-  set_word_t [          3:0]                  word;
-  logic      [          3:0]                  hit;
-  logic      [          3:0][      WAY_W-1:0] hit_way;
-  logic      [          3:0]                  resolved;
-  logic      [          3:0][      WAY_W-1:0] way;
-  logic      [          3:0]                  victim_ok;
-  logic      [          3:0][      WAY_W-1:0] victim;
-  logic      [          3:0]                  open_miss;
-  logic      [          1:0]                  cand;
-  logic                                       cand_any;
-  logic                                       cand_pair;
-  logic                                       do_alloc;
-  logic      [          3:0]                  alloc_line;
-  logic                                       lock_full;
-  logic                                       finish;
-
+  // Bank ports of the beat. The four lines of a beat lie in four different
+  // tag banks (row bits and band bit), so no two needed lines meet on a bank.
   always_comb begin
-    for (int l = 0; l < 4; l++) begin
-      word[l] = (fwd_valid[t1_tbank[l]] && fwd_set[t1_tbank[l]] == t1_set[l])
-              ? fwd_word[t1_tbank[l]] : tag_rd_word[t1_tbank[l]];
-      hit[l] = 1'b0;
-      hit_way[l] = '0;
-      for (int w = 0; w < WAYS; w++) begin
-        if (line_valid[t1_tbank[l]][t1_set[l]][w] && word[l][w] == t1_tag[l]) begin
-          hit[l]     = 1'b1;
-          hit_way[l] = WAY_W'(w);
-        end
+    look_valid = '0;
+    look_line  = '0;
+    look_set   = '0;
+    look_tag   = '0;
+    for (int l = 3; l >= 0; l--) begin
+      if (t1_valid && t1_need[l]) begin
+        look_valid[t1_tbank[l]] = 1'b1;
+        look_line[t1_tbank[l]]  = 2'(l);
+        look_set[t1_tbank[l]]   = t1_set[l];
+        look_tag[t1_tbank[l]]   = t1_tag[l];
       end
-      resolved[l]  = !t1_need[l] || hit[l] || t1_alloc_done[l];
-      way[l]       = t1_alloc_done[l] ? t1_alloc_way[l] : hit_way[l];
-      open_miss[l] = !resolved[l];
     end
   end
 
-  // Victim: an unlocked way, invalid ones first, else from the rotation
   always_comb begin
     for (int l = 0; l < 4; l++) begin
-      logic [WAY_W-1:0] start;
-      logic             found_invalid;
-      victim_ok[l]  = 1'b0;
-      victim[l]     = '0;
-      found_invalid = 1'b0;
-      start         = next_victim[t1_tbank[l]][t1_set[l]];
-      for (int i = WAYS - 1; i >= 0; i--) begin
-        logic [WAY_W-1:0] w;
-        w = start + WAY_W'(i);
-        if (line_lock[t1_tbank[l]][t1_set[l]][w] == '0) begin
-          victim_ok[l] = 1'b1;
-          victim[l]    = w;
-        end
-      end
-      for (int i = WAYS - 1; i >= 0; i--) begin
-        if (line_lock[t1_tbank[l]][t1_set[l]][i] == '0
-            && !line_valid[t1_tbank[l]][t1_set[l]][i]) begin
-          found_invalid = 1'b1;
-          victim[l]     = WAY_W'(i);
-        end
-      end
-      if (found_invalid) victim_ok[l] = 1'b1;
+      hit[l]       = look_hit[t1_tbank[l]];
+      hit_way[l]   = look_hit_way[t1_tbank[l]];
+      victim_ok[l] = bank_victim_ok[t1_tbank[l]];
+      victim[l]    = bank_victim[t1_tbank[l]];
+      resolved[l]  = !t1_need[l] || hit[l] || t1_alloc_done[l];
+      way[l]       = t1_alloc_done[l] ? t1_alloc_way[l] : hit_way[l];
+      open_miss[l] = !resolved[l];
     end
   end
 
@@ -352,34 +350,11 @@ module ids_ref_tag
   assign alloc_loc[0]   = {t1_set[cand], victim[cand]};
   assign alloc_loc[1]   = {t1_set[{cand[1], 1'b1}], victim[{cand[1], 1'b1}]};
 
-  always_comb begin
-    tag_wr_en   = '0;
-    tag_wr_set  = '0;
-    tag_wr_word = '0;
-    for (int l = 0; l < 4; l++) begin
-      if (alloc_line[l]) begin
-        tag_wr_en[t1_tbank[l]]              = 1'b1;
-        tag_wr_set[t1_tbank[l]]             = t1_set[l];
-        tag_wr_word[t1_tbank[l]]            = word[l];
-        tag_wr_word[t1_tbank[l]][victim[l]] = t1_tag[l];
-      end
-    end
-  end
+  // A line counts one lock per beat; saturation holds the beat back
+  assign lock_full      = bank_full != '0;
 
-  // A line counts one lock per beat; saturation holds the beat back. The
-  // check looks at every way of the set so that it need not wait for the
-  // tag compare.
-  always_comb begin
-    lock_full = 1'b0;
-    for (int l = 0; l < 4; l++) begin
-      for (int w = 0; w < WAYS; w++) begin
-        if (t1_need[l] && line_lock[t1_tbank[l]][t1_set[l]][w] == LOCK_MAX) lock_full = 1'b1;
-      end
-    end
-  end
-
-  assign finish = t1_valid && (resolved == 4'b1111) && !lock_full && queue_ready;
-  assign en     = !t1_valid || finish;
+  assign finish         = t1_valid && (resolved == 4'b1111) && !lock_full && queue_ready;
+  assign en             = !t1_valid || finish;
 
   always_ff @(posedge clk) begin
     if (!rst_n) t1_valid <= 1'b0;
@@ -414,21 +389,6 @@ module ids_ref_tag
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_valid <= '0;
-    end else if (en) begin
-      fwd_valid <= tag_wr_en;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      fwd_set  <= tag_wr_set;
-      fwd_word <= tag_wr_word;
-    end
-  end
-
   // ==========================================================================
   // Data queue entry
   // ==========================================================================
@@ -451,69 +411,38 @@ module ids_ref_tag
   };
 
   // ==========================================================================
-  // Line state updates
+  // Bank updates
   // ==========================================================================
-  logic [TAG_BANKS-1:0]            lock_inc;
-  logic [TAG_BANKS-1:0][LOC_W-1:0] lock_inc_loc;
-  logic [TAG_BANKS-1:0]            lock_dec;
-  logic [TAG_BANKS-1:0][LOC_W-1:0] lock_dec_loc;
-
+  // A release names the lines of one entry and a fill one line, so neither
+  // meets another of its kind on a bank. A lock and a release of one line in
+  // one cycle cancel inside the bank.
   always_comb begin
-    lock_inc     = '0;
-    lock_inc_loc = '0;
-    lock_dec     = '0;
-    lock_dec_loc = '0;
-    for (int l = 0; l < 4; l++) begin
-      if (finish && t1_need[l]) begin
-        lock_inc[t1_tbank[l]]     = 1'b1;
-        lock_inc_loc[t1_tbank[l]] = {t1_set[l], way[l]};
-      end
+    bank_alloc       = '0;
+    lock_dec         = '0;
+    lock_dec_loc     = '0;
+    bank_present_set = '0;
+    bank_query_loc   = '0;
+    for (int l = 3; l >= 0; l--) begin
+      if (alloc_line[l]) bank_alloc[t1_tbank[l]] = 1'b1;
       if (unlock[l]) begin
         lock_dec[unlock_tbank[l]]     = 1'b1;
         lock_dec_loc[unlock_tbank[l]] = unlock_loc[l];
       end
+      if (query_need[l]) bank_query_loc[query_tbank[l]] = query_loc[l];
     end
+    if (present_set) bank_present_set[present_tbank] = 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_valid   <= '0;
-      line_present <= '0;
-      line_lock    <= '0;
-      next_victim  <= '0;
-    end else begin
-      for (int b = 0; b < TAG_BANKS; b++) begin
-        for (int s = 0; s < SETS; s++) begin
-          for (int w = 0; w < WAYS; w++) begin
-            logic inc;
-            logic dec;
-            inc = lock_inc[b] && lock_inc_loc[b] == LOC_W'({s[SET_W-1:0], w[WAY_W-1:0]});
-            dec = lock_dec[b] && lock_dec_loc[b] == LOC_W'({s[SET_W-1:0], w[WAY_W-1:0]});
-            line_lock[b][s][w] <= line_lock[b][s][w] + LOCK_W'(inc) - LOCK_W'(dec);
-            if (present_set && present_tbank == TBANK_W'(b)
-                && present_loc == LOC_W'({s[SET_W-1:0], w[WAY_W-1:0]})) begin
-              line_present[b][s][w] <= 1'b1;
-            end
-          end
-        end
-      end
-
-      for (int l = 0; l < 4; l++) begin
-        if (alloc_line[l]) begin
-          line_valid[t1_tbank[l]][t1_set[l]][victim[l]]   <= 1'b1;
-          line_present[t1_tbank[l]][t1_set[l]][victim[l]] <= 1'b0;
-          next_victim[t1_tbank[l]][t1_set[l]]             <= victim[l] + 1'b1;
-        end
-      end
-
-      // Buffers are reused across pictures, so no line survives a start
-      if (pic_start) line_valid <= '0;
+  always_comb begin
+    for (int b = 0; b < TAG_BANKS; b++) begin
+      lock_inc[b]     = finish && look_valid[b];
+      lock_inc_way[b] = way[look_line[b]];
     end
   end
 
   always_comb begin
     for (int q = 0; q < 4; q++) begin
-      query_present[q] = line_present[query_tbank[q]][query_loc[q][LOC_W-1:WAY_W]][query_loc[q][WAY_W-1:0]];
+      query_present[q] = bank_query_present[query_tbank[q]];
     end
   end
 

@@ -11,23 +11,17 @@ module ids_itq_idct8_chk #(
     input logic                        row_pcm,
     input logic [UNITS-1:0][7:0][15:0] row_in,
     input logic                        r1_valid,
-    input logic                        r1_pcm,
-    input logic [UNITS-1:0][7:0][15:0] r1,
+    input logic                        row2_over,
     input logic                        col_active,
     input logic                        col_pcm,
     input logic [UNITS-1:0][7:0][15:0] col_in,
     input logic                        c1_valid,
-    input logic                        c1_pcm,
-    input logic [UNITS-1:0][7:0][15:0] c1,
+    input logic                        col2_over,
     input logic                        range_err
 );
 
   function automatic bit outside(input longint value);
     return (value > 32767) || (value < -32768);
-  endfunction
-
-  function automatic longint sat(input longint value);
-    return (value > 32767) ? 32767 : (value < -32768) ? -32768 : value;
   endfunction
 
   // e (or h) of the standard from d (or g)
@@ -51,57 +45,14 @@ module ids_itq_idct8_chk #(
     return over;
   endfunction
 
-  // f and g (or k and m) of the standard from e (or h)
-  function automatic bit second_over(input logic [UNITS-1:0][7:0][15:0] x);
-    longint e[8];
-    longint f[8];
-    bit over;
-    over = 0;
-    for (int u = 0; u < UNITS; u++) begin
-      for (int k = 0; k < 8; k++) e[k] = longint'($signed(x[u][k]));
-      f[0] = e[0] + e[6];
-      f[1] = e[1] + (e[7] >>> 2);
-      f[2] = e[2] + e[4];
-      f[3] = e[3] + (e[5] >>> 2);
-      f[4] = e[2] - e[4];
-      f[5] = (e[3] >>> 2) - e[5];
-      f[6] = e[0] - e[6];
-      f[7] = e[7] - (e[1] >>> 2);
-      for (int k = 0; k < 8; k++) begin
-        if (outside(f[k])) over = 1;
-        f[k] = sat(f[k]);
-      end
-      if (outside(
-              f[0] + f[7]
-          ) || outside(
-              f[2] + f[5]
-          ) || outside(
-              f[4] + f[3]
-          ) || outside(
-              f[6] + f[1]
-          ) || outside(
-              f[6] - f[1]
-          ) || outside(
-              f[4] - f[3]
-          ) || outside(
-              f[2] - f[5]
-          ) || outside(
-              f[0] - f[7]
-          ))
-        over = 1;
-    end
-    return over;
-  endfunction
-
   a_row_first :
   assert property (@(posedge clk) disable iff (!rst_n) row_active && !row_pcm && first_over(
       row_in
   ) |=> range_err);
 
+  // The second steps are checked in each transform's own checker
   a_row_second :
-  assert property (@(posedge clk) disable iff (!rst_n) r1_valid && !r1_pcm && second_over(
-      r1
-  ) |=> range_err);
+  assert property (@(posedge clk) disable iff (!rst_n) r1_valid && row2_over |=> range_err);
 
   a_col_first :
   assert property (@(posedge clk) disable iff (!rst_n) col_active && !col_pcm && first_over(
@@ -109,9 +60,7 @@ module ids_itq_idct8_chk #(
   ) |=> range_err);
 
   a_col_second :
-  assert property (@(posedge clk) disable iff (!rst_n) c1_valid && !c1_pcm && second_over(
-      c1
-  ) |=> range_err);
+  assert property (@(posedge clk) disable iff (!rst_n) c1_valid && col2_over |=> range_err);
 
 endmodule
 
@@ -124,13 +73,11 @@ bind ids_itq_idct8 ids_itq_idct8_chk #(
     .row_pcm   (row_pcm_q),
     .row_in    (row_in),
     .r1_valid  (r1_valid_q),
-    .r1_pcm    (r1_pcm_q),
-    .r1        (r1_q),
+    .row2_over (row2_over),
     .col_active(col_active_q),
     .col_pcm   (col_pcm_q),
     .col_in    (col_in),
     .c1_valid  (c1_valid_q),
-    .c1_pcm    (c1_pcm_q),
-    .c1        (c1_q),
+    .col2_over (col2_over),
     .range_err (range_err)
 );

@@ -7,17 +7,14 @@ module ids_itq_scale_chk
 #(
     parameter bit SMALL = 1'b0
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           p1_valid,
-    input job_t                           p1_job,
-    input logic [       15:0][COEF_W-1:0] p1_value,
-    input logic                           p4_valid,
-    input logic [       15:0][PROD_W-1:0] p4_prod,
-    input logic [SHIFT_W-1:0]             p4_left,
-    input logic [SHIFT_W-1:0]             p4_right,
-    input logic                           p4_round,
-    input logic                           range_err
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    p1_valid,
+    input job_t                    p1_job,
+    input logic [15:0][COEF_W-1:0] p1_value,
+    input logic                    p4_valid,
+    input logic [15:0]             lane_over,
+    input logic                    range_err
 );
 
   localparam int unsigned DC_LATENCY = 3 + ids_pkg::itq_cycles_per_blk(SMALL);
@@ -28,7 +25,6 @@ module ids_itq_scale_chk
 
   // Intra16x16 DC: f = H c H; chroma DC: f = A c A
   logic dc_over;
-  logic level_over;
 
   always_comb begin
     longint c [4][4];
@@ -62,27 +58,13 @@ module ids_itq_scale_chk
     end
   end
 
-  always_comb begin
-    longint value;
-    level_over = 1'b0;
-    for (int l = 0; l < 16; l++) begin
-      value = longint'($signed(p4_prod[l]));
-      if (p4_right != '0) begin
-        if (p4_round) value = value + (longint'(1) <<< (p4_right - 1));
-        value = value >>> p4_right;
-      end else begin
-        value = value <<< p4_left;
-      end
-      if (outside(value)) level_over = 1'b1;
-    end
-  end
-
   a_dc_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
                    p1_valid && dc_over |-> ##DC_LATENCY range_err);
 
+  // Each lane's own checker ties its flag to the level's range
   a_level_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n) p4_valid && level_over |=> range_err);
+  assert property (@(posedge clk) disable iff (!rst_n) p4_valid && (lane_over != '0) |=> range_err);
 
 endmodule
 
@@ -95,9 +77,6 @@ bind ids_itq_scale ids_itq_scale_chk #(
     .p1_job   (p1_job_q),
     .p1_value (p1_value),
     .p4_valid (p4_valid_q),
-    .p4_prod  (p4_prod_q),
-    .p4_left  (p4_left_q),
-    .p4_right (p4_right_q),
-    .p4_round (p4_round_q),
+    .lane_over(p5_lane_over),
     .range_err(range_err)
 );

@@ -41,61 +41,6 @@ module ids_itq_idct8
   typedef coef_t [7:0] vec8_t;
 
   // ==========================================================================
-  // 8-point passes, each named step saturated to 16 bits
-  // ==========================================================================
-  function automatic void pass8_first(input vec8_t d, output vec8_t e, output logic over);
-    wide_t [7:0] x;
-    wide_t [7:0] raw;
-    for (int k = 0; k < 8; k++) x[k] = wide_t'(d[k]);
-    raw[0] = x[0] + x[4];
-    raw[1] = -x[3] + x[5] - x[7] - (x[7] >>> 1);
-    raw[2] = x[0] - x[4];
-    raw[3] = x[1] + x[7] - x[3] - (x[3] >>> 1);
-    raw[4] = (x[2] >>> 1) - x[6];
-    raw[5] = -x[1] + x[7] + x[5] + (x[5] >>> 1);
-    raw[6] = x[2] + (x[6] >>> 1);
-    raw[7] = x[3] + x[5] + x[1] + (x[1] >>> 1);
-    over   = 1'b0;
-    for (int k = 0; k < 8; k++) begin
-      e[k] = sat16(40'(raw[k]));
-      if (over16(40'(raw[k]))) over = 1'b1;
-    end
-  endfunction
-
-  function automatic void pass8_second(input vec8_t e, output vec8_t g, output logic over);
-    wide_t [7:0] x;
-    wide_t [7:0] f_raw;
-    vec8_t       f;
-    wide_t [7:0] g_raw;
-    for (int k = 0; k < 8; k++) x[k] = wide_t'(e[k]);
-    f_raw[0] = x[0] + x[6];
-    f_raw[1] = x[1] + (x[7] >>> 2);
-    f_raw[2] = x[2] + x[4];
-    f_raw[3] = x[3] + (x[5] >>> 2);
-    f_raw[4] = x[2] - x[4];
-    f_raw[5] = (x[3] >>> 2) - x[5];
-    f_raw[6] = x[0] - x[6];
-    f_raw[7] = x[7] - (x[1] >>> 2);
-    over = 1'b0;
-    for (int k = 0; k < 8; k++) begin
-      f[k] = sat16(40'(f_raw[k]));
-      if (over16(40'(f_raw[k]))) over = 1'b1;
-    end
-    g_raw[0] = wide_t'(f[0]) + wide_t'(f[7]);
-    g_raw[1] = wide_t'(f[2]) + wide_t'(f[5]);
-    g_raw[2] = wide_t'(f[4]) + wide_t'(f[3]);
-    g_raw[3] = wide_t'(f[6]) + wide_t'(f[1]);
-    g_raw[4] = wide_t'(f[6]) - wide_t'(f[1]);
-    g_raw[5] = wide_t'(f[4]) - wide_t'(f[3]);
-    g_raw[6] = wide_t'(f[2]) - wide_t'(f[5]);
-    g_raw[7] = wide_t'(f[0]) - wide_t'(f[7]);
-    for (int k = 0; k < 8; k++) begin
-      g[k] = sat16(40'(g_raw[k]));
-      if (over16(40'(g_raw[k]))) over = 1'b1;
-    end
-  endfunction
-
-  // ==========================================================================
   // Collect buffers (scan order, or raster for I_PCM)
   // ==========================================================================
   coef_t [1:0][63:0] coll_q;
@@ -168,15 +113,12 @@ module ids_itq_idct8
   logic                               r1_last_q;
   logic  [CNT_W-1:0]                  r1_cnt_q;
   logic                               r1_dst_q;
-  logic                               r1_pcm_q;
-  vec8_t [UNITS-1:0]                  r1_q;
 
   logic                               c1_valid_q;
   logic                               c1_last_q;
   logic  [CNT_W-1:0]                  c1_cnt_q;
   logic                               c1_dst_q;
   logic                               c1_pcm_q;
-  vec8_t [UNITS-1:0]                  c1_q;
 
   logic                               rb_free;
   logic                               ob_free;
@@ -280,8 +222,11 @@ module ids_itq_idct8
   // ==========================================================================
   coef_t [     63:0] raster;
   vec8_t [UNITS-1:0] row_in;
-  vec8_t [UNITS-1:0] row_e;
+  vec8_t [UNITS-1:0] row_g;
+  logic  [UNITS-1:0] row_unit_over;
+  logic  [UNITS-1:0] row2_unit_over;
   logic              row_over;
+  logic              row2_over;
 
   always_comb begin
     for (int p = 0; p < 64; p++) begin
@@ -289,15 +234,25 @@ module ids_itq_idct8
       else if (coll_field_q[row_src_q]) raster[p] = coll_q[row_src_q][unscan8(1'b1, 6'(p))];
       else raster[p] = coll_q[row_src_q][unscan8(1'b0, 6'(p))];
     end
-    row_over = 1'b0;
     for (int u = 0; u < UNITS; u++) begin
-      logic over;
       for (int c = 0; c < 8; c++) row_in[u][c] = raster[(32'(row_cnt_q)*UNITS+u)*8+c];
-      pass8_first(row_in[u], row_e[u], over);
-      if (row_pcm_q) row_e[u] = row_in[u];
-      else if (over) row_over = 1'b1;
     end
   end
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_row
+    ids_itq_idct8_1d u_row (
+        .clk        (clk),
+        .load       (row_active_q),
+        .bypass     (row_pcm_q),
+        .in_x       (row_in[u]),
+        .first_over (row_unit_over[u]),
+        .out_y      (row_g[u]),
+        .second_over(row2_unit_over[u])
+    );
+  end
+
+  assign row_over  = |row_unit_over;
+  assign row2_over = |row2_unit_over;
 
   always_ff @(posedge clk) begin
     if (!rst_n) r1_valid_q <= 1'b0;
@@ -306,24 +261,9 @@ module ids_itq_idct8
 
   always_ff @(posedge clk) begin
     if (row_active_q) begin
-      r1_q      <= row_e;
       r1_cnt_q  <= row_cnt_q;
       r1_last_q <= row_end;
       r1_dst_q  <= row_dst_q;
-      r1_pcm_q  <= row_pcm_q;
-    end
-  end
-
-  vec8_t [UNITS-1:0] row_g;
-  logic              row2_over;
-
-  always_comb begin
-    row2_over = 1'b0;
-    for (int u = 0; u < UNITS; u++) begin
-      logic over;
-      pass8_second(r1_q[u], row_g[u], over);
-      if (r1_pcm_q) row_g[u] = r1_q[u];
-      else if (over) row2_over = 1'b1;
     end
   end
 
@@ -340,20 +280,34 @@ module ids_itq_idct8
   // ==========================================================================
   // Column pass: h in the first stage, k, m and rounding in the second
   // ==========================================================================
-  vec8_t [UNITS-1:0] col_in;
-  vec8_t [UNITS-1:0] col_h;
-  logic              col_over;
+  vec8_t [UNITS-1:0]                 col_in;
+  vec8_t [UNITS-1:0]                 col_m;
+  logic  [UNITS-1:0]                 col_unit_over;
+  logic  [UNITS-1:0]                 col2_unit_over;
+  logic                              col_over;
+  logic                              col2_over;
+  logic  [UNITS-1:0][7:0][OUT_W-1:0] col_res;
 
   always_comb begin
-    col_over = 1'b0;
     for (int u = 0; u < UNITS; u++) begin
-      logic over;
       for (int i = 0; i < 8; i++) col_in[u][i] = rb_q[col_src_q][i*8+32'(col_cnt_q)*UNITS+u];
-      pass8_first(col_in[u], col_h[u], over);
-      if (col_pcm_q) col_h[u] = col_in[u];
-      else if (over) col_over = 1'b1;
     end
   end
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_col
+    ids_itq_idct8_1d u_col (
+        .clk        (clk),
+        .load       (col_active_q),
+        .bypass     (col_pcm_q),
+        .in_x       (col_in[u]),
+        .first_over (col_unit_over[u]),
+        .out_y      (col_m[u]),
+        .second_over(col2_unit_over[u])
+    );
+  end
+
+  assign col_over  = |col_unit_over;
+  assign col2_over = |col2_unit_over;
 
   always_ff @(posedge clk) begin
     if (!rst_n) c1_valid_q <= 1'b0;
@@ -362,7 +316,6 @@ module ids_itq_idct8
 
   always_ff @(posedge clk) begin
     if (col_active_q) begin
-      c1_q      <= col_h;
       c1_cnt_q  <= col_cnt_q;
       c1_last_q <= col_end;
       c1_dst_q  <= col_dst_q;
@@ -370,18 +323,11 @@ module ids_itq_idct8
     end
   end
 
-  logic [UNITS-1:0][7:0][OUT_W-1:0] col_res;
-  logic                             col2_over;
-
   always_comb begin
-    col2_over = 1'b0;
     for (int u = 0; u < UNITS; u++) begin
-      vec8_t m;
-      logic  over;
-      pass8_second(c1_q[u], m, over);
-      if (!c1_pcm_q && over) col2_over = 1'b1;
       for (int i = 0; i < 8; i++) begin
-        col_res[u][i] = c1_pcm_q ? c1_q[u][i][OUT_W-1:0] : OUT_W'((wide_t'(m[i]) + wide_t'(32)) >>> 6);
+        col_res[u][i] = c1_pcm_q ? col_m[u][i][OUT_W-1:0] :
+            OUT_W'((wide_t'(col_m[u][i]) + wide_t'(32)) >>> 6);
       end
     end
   end

@@ -29,7 +29,6 @@ module ids_itq_scale
   localparam int unsigned BEATS = itq_cycles_per_blk(SMALL);
   localparam int unsigned LANES = 16 / BEATS;
   localparam int unsigned DC_W = COEF_W + 4;
-  localparam int unsigned SH_W = PROD_W + 5;
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [DC_W-1:0] wide_t;
@@ -81,13 +80,24 @@ module ids_itq_scale
     endcase
   end
 
-  // Lanes are raster positions for 4x4 kinds and scan positions otherwise
+  // DC blocks take the weight of position 0 in every lane
+  logic [7:0] p1_dc_weight;
+  logic [5:0] p1_dc_norm;
+
+  assign p1_dc_weight = scaling.list4x4[p1_list4][0];
+  assign p1_dc_norm   = {1'b0, norm4(p1_m, 1'b0, 1'b0)};
+
+  // Lanes are raster positions for 4x4 kinds and scan positions otherwise.
+  // An 8x8 lane meets at most eight matrix positions (four chunk rows, frame
+  // and field scan), so its weight is selected among those entries only.
   for (genvar l = 0; l < 16; l++) begin : g_p1_lane
-    logic [3:0] frame_src;
-    logic [3:0] field_src;
-    logic [7:0] weight;
-    logic [5:0] norm;
-    logic [5:0] pos8;
+    logic [3:0]                frame_src;
+    logic [3:0]                field_src;
+    logic [1:0][1:0][3:0][7:0] weight8;
+    logic [1:0][3:0][3:0]      mod8_all;
+    logic [3:0]                mod8;
+    logic [7:0]                weight;
+    logic [5:0]                norm;
 
     assign frame_src = unscan4(1'b0, 4'(l));
     assign field_src = unscan4(1'b1, 4'(l));
@@ -100,17 +110,29 @@ module ids_itq_scale
       endcase
     end
 
+    for (genvar f = 0; f < 2; f++) begin : g_scan
+      for (genvar r = 0; r < 4; r++) begin : g_row
+        localparam logic [5:0] POS = (f == 1) ? FIELD8[4*l+r] : ZIGZAG8[4*l+r];
+
+        assign mod8_all[f][r] = {POS[4:3], POS[1:0]};
+        for (genvar m = 0; m < 2; m++) begin : g_list
+          assign weight8[m][f][r] = scaling.list8x8[m][POS];
+        end
+      end
+    end
+
+    // Row and column of the position, modulo 4, for normAdjust8x8
+    assign mod8 = mod8_all[p1_job_q.field][p1_job_q.row[1:0]];
+
     always_comb begin
-      pos8 = p1_job_q.field ? FIELD8[{l[3:0], p1_job_q.row[1:0]}] :
-          ZIGZAG8[{l[3:0], p1_job_q.row[1:0]}];
       case (p1_job_q.kind)
         JOB_LUMA8: begin
-          weight = scaling.list8x8[p1_job_q.intra?0 : 1][pos8];
-          norm   = norm8(p1_m, pos8[4:3], pos8[1:0]);
+          weight = weight8[!p1_job_q.intra][p1_job_q.field][p1_job_q.row[1:0]];
+          norm   = norm8(p1_m, mod8[3:2], mod8[1:0]);
         end
         JOB_LUMA_DC, JOB_CHROMA_DC: begin
-          weight = scaling.list4x4[p1_list4][0];
-          norm   = {1'b0, norm4(p1_m, 1'b0, 1'b0)};
+          weight = p1_dc_weight;
+          norm   = p1_dc_norm;
         end
         JOB_PCM: begin
           weight = 8'd1;
@@ -255,24 +277,23 @@ module ids_itq_scale
   // P4: multiply, LANES per cycle over BEATS cycles
   // ==========================================================================
   // The sequencer spaces jobs BEATS cycles apart, so the P3 registers hold
-  // still while the beats of one job run.
-  typedef logic signed [PROD_W-1:0] prod_t;
+  // still while the beats of one job run. Lane l takes positions l, l + LANES
+  // and so on, one a beat, and keeps their products.
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
 
-  logic                p4_valid_q;
+  logic               p4_valid_q;
   // The job stays whole here, though qp, intra and coded are spent by now
   /* verilator lint_off UNUSEDSIGNAL */
-  job_t                p4_job_q;
+  job_t               p4_job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  prod_t [       15:0] p4_prod_q;
-  logic  [SHIFT_W-1:0] p4_left_q;
-  logic  [SHIFT_W-1:0] p4_right_q;
-  logic                p4_round_q;
-  logic                p4_dc_over_q;
-  logic  [ BEAT_W-1:0] beat_q;
-  logic  [ BEAT_W-1:0] beat;
-  logic                beat_active;
-  logic                beat_last;
+  logic [SHIFT_W-1:0] p4_left_q;
+  logic [SHIFT_W-1:0] p4_right_q;
+  logic               p4_round_q;
+  logic               p4_dc_over_q;
+  logic [ BEAT_W-1:0] beat_q;
+  logic [ BEAT_W-1:0] beat;
+  logic               beat_active;
+  logic               beat_last;
 
   assign beat_active = p3_valid_q || (beat_q != '0);
   assign beat        = p3_valid_q ? '0 : beat_q;
@@ -290,15 +311,6 @@ module ids_itq_scale
   end
 
   always_ff @(posedge clk) begin
-    if (beat_active) begin
-      for (int l = 0; l < LANES; l++) begin
-        p4_prod_q[32'(beat)*LANES+l] <= prod_t'(coef_t'(p3_value[32'(beat)*LANES+l])) *
-            prod_t'({1'b0, p3_ls_q[32'(beat)*LANES+l]});
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (beat_last) begin
       p4_job_q     <= p3_job_q;
       p4_left_q    <= p3_left_q;
@@ -309,30 +321,50 @@ module ids_itq_scale
   end
 
   // ==========================================================================
-  // P5: shift, round, range and DC insertion
+  // P4 and P5: scaling lanes
   // ==========================================================================
-  typedef logic signed [SH_W-1:0] shift_t;
+  logic [15:0][COEF_W-1:0] p5_level;
+  logic [15:0]             p5_lane_over;
+  logic                    p5_over;
 
-  shift_t [15:0]                         p5_shifted;
-  logic   [15:0][COEF_W-1:0]             p5_level;
-  logic                                  p5_over;
-  logic   [15:0][COEF_W-1:0]             dc_luma_q;
-  logic   [ 1:0][       3:0][COEF_W-1:0] dc_chroma_q;
-  logic   [15:0][COEF_W-1:0]             p5_coef;
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    logic [ BEATS-1:0][COEF_W-1:0] level;
+    logic [ BEATS-1:0]             over;
+    logic [COEF_W-1:0]             value;
+    logic [  LS_W-1:0]             factor;
 
-  always_comb begin
-    p5_over = 1'b0;
-    for (int l = 0; l < 16; l++) begin
-      shift_t wide;
-      shift_t bias;
-      wide = shift_t'(p4_prod_q[l]);
-      bias = (p4_round_q && (p4_right_q != '0)) ? (shift_t'(1) <<< (p4_right_q - 1'b1)) : '0;
-      if (p4_right_q != '0) p5_shifted[l] = (wide + bias) >>> p4_right_q;
-      else p5_shifted[l] = wide <<< p4_left_q;
-      p5_level[l] = sat16(40'(p5_shifted[l]));
-      if (over16(40'(p5_shifted[l]))) p5_over = 1'b1;
+    assign value  = p3_value[32'(beat)*LANES+l];
+    assign factor = p3_ls_q[32'(beat)*LANES+l];
+
+    ids_itq_scale_lane #(
+        .SMALL(SMALL)
+    ) u_lane (
+        .clk   (clk),
+        .load  (beat_active),
+        .beat  (beat),
+        .value (value),
+        .factor(factor),
+        .left  (p4_left_q),
+        .right (p4_right_q),
+        .round (p4_round_q),
+        .level (level),
+        .over  (over)
+    );
+
+    for (genvar b = 0; b < BEATS; b++) begin : g_beat
+      assign p5_level[b*LANES+l]     = level[b];
+      assign p5_lane_over[b*LANES+l] = over[b];
     end
   end
+
+  assign p5_over = |p5_lane_over;
+
+  // ==========================================================================
+  // P5: DC insertion and output
+  // ==========================================================================
+  logic [15:0][COEF_W-1:0]             dc_luma_q;
+  logic [ 1:0][       3:0][COEF_W-1:0] dc_chroma_q;
+  logic [15:0][COEF_W-1:0]             p5_coef;
 
   // DC values replace position 0 of the AC blocks
   always_comb begin

@@ -9,6 +9,7 @@ ITQ_SRC := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_coef_if.sv rtl/if/ids_
            $(shell cat rtl/itq/itq.f) \
            dv/checkers/ids_itq_chk.sv dv/checkers/ids_itq_scale_chk.sv \
            dv/checkers/ids_itq_idct4_chk.sv dv/checkers/ids_itq_idct8_chk.sv \
+           dv/checkers/ids_itq_scale_lane_chk.sv dv/checkers/ids_itq_idct8_1d_chk.sv \
            dv/tests/unit/itq/tb_itq_top.sv
 
 TEST_TARGETS += test-itq
@@ -22,7 +23,7 @@ $(ITQ_OBJ)/%/Vtb_itq_top: $(ITQ_SRC) dv/tests/unit/itq/tb_itq.cpp $(ITQ_MODEL)
 	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert \
 	  -Mdir $(ITQ_OBJ)/$* --top-module tb_itq_top -GSMALL=$(if $(filter small,$*),1,0) \
 	  $(ITQ_SRC) dv/tests/unit/itq/tb_itq.cpp $(ITQ_MODEL) \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -DITQ_SMALL=$(if $(filter small,$*),1,0)" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(abspath dv/model) -DITQ_SMALL=$(if $(filter small,$*),1,0)" \
 	  >$(ITQ_OBJ)/$*.build.txt 2>&1 \
 	  || { cat $(ITQ_OBJ)/$*.build.txt; exit 1; }
 

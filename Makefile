@@ -49,14 +49,22 @@ lint-slang:
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
+# The two builds run side by side when JOBS allows, each in its own yosys
+# process of about 4 GB. The log of a failing build is shown in full.
+ELAB_PARALLEL := $(if $(filter 1,$(JOBS)),1,2)
+
+.PHONY: $(addprefix elab-,$(BUILDS))
+
 elab:
+	@$(MAKE) --no-print-directory -k -j$(ELAB_PARALLEL) $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
-	  small=$$([ $$b = small ] && echo 1 || echo 0); \
-	  echo "yosys elaboration, $$b build"; \
-	  TMPDIR=/tmp SMALL=$$small RTL_F=$(RTL_F) ELAB_DIR=$(BUILD)/elab \
-	    $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl || exit 1; \
-	done
+	@echo "yosys elaboration, $* build"
+	@TMPDIR=/tmp SMALL=$(if $(filter small,$*),1,0) RTL_F=$(RTL_F) ELAB_DIR=$(BUILD)/elab \
+	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl > $(BUILD)/elab/$*.out 2>&1 \
+	  || { sed 's/^/$*: /' $(BUILD)/elab/$*.out; echo "elab: $* build FAIL"; exit 1; }
+	@echo "elab: $* build PASS"
 
 # ----------------------------------------------------------------------------
 # Tests (unit fragments append to TEST_TARGETS)

@@ -14,7 +14,11 @@ dv/checkers/ids_ref_chk.sv
 dv/checkers/ids_ref_lock_chk.sv
 dv/checkers/ids_ref_miss_chk.sv
 dv/checkers/ids_mci_chk.sv
+dv/checkers/ids_mci_filt_chk.sv
 dv/checkers/ids_mci_bank_chk.sv
+dv/checkers/ids_mci_wp_chk.sv
+dv/checkers/ids_mci_wp_lane_chk.sv
+dv/checkers/ids_mci_buf_chk.sv
 dv/checkers/ids_ipr_chk.sv
 dv/checkers/ids_dbf_chk.sv
 dv/checkers/ids_cabac_chk.sv
@@ -23,8 +27,10 @@ dv/checkers/ids_cavlc_chk.sv
 dv/checkers/ids_cavlc_resid_chk.sv
 dv/checkers/ids_itq_chk.sv
 dv/checkers/ids_itq_scale_chk.sv
+dv/checkers/ids_itq_scale_lane_chk.sv
 dv/checkers/ids_itq_idct4_chk.sv
 dv/checkers/ids_itq_idct8_chk.sv
+dv/checkers/ids_itq_idct8_1d_chk.sv
 dv/checkers/ids_mbp_chk.sv
 dv/checkers/ids_mbp_bind.sv
 dv/checkers/ids_mbp_out_chk.sv

@@ -7,7 +7,10 @@ HARNESS_SOURCES := $(wildcard dv/harness/*.cpp)
 HARNESS_HEADERS := $(wildcard dv/harness/*.h) include/ids_regs.h
 HARNESS_RTL     := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard dv/checkers/*)
 HARNESS_CHECKS  := $(wildcard dv/checkers/checkers.f)
-HARNESS_OPT     ?= -O1
+# The model's clocked code takes nearly all of a row's time. At -O2 a row ran
+# in about a fifth less processor time than at -O1, for about 160 more
+# seconds per build (Top-Level Verification, section 11).
+HARNESS_OPT     ?= -O2
 
 # Verilator build per build variant, large (SMALL=0) and small (SMALL=1),
 # in the folder given

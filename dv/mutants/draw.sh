@@ -10,17 +10,21 @@ TABLE=dv/mutants/mutants.tsv
 UNITS="cmd bsr cavlc cabac mbp itq ref mci ipr dbf axi"
 SEED=ids-mutants-1
 PER_CLASS=15
+FILES=""
 
 # A later draw names its own seed and only appends rows
 case ${1:-} in
   --pool) ;;
   --add)
+    # Optional RTL files after the count limit the draw to those files
     SEED=$2
     PER_CLASS=$3
+    shift 3
+    FILES="$*"
     ;;
   *)
     if [[ -e $TABLE ]]; then
-      echo "$TABLE exists, a later draw is: $0 --add SEED PER_CLASS" >&2
+      echo "$TABLE exists, a later draw is: $0 --add SEED PER_CLASS [FILE...]" >&2
       exit 1
     fi
     ;;
@@ -150,6 +154,7 @@ trap 'rm -f "$pool"' EXIT
 for unit in $UNITS; do
   for file in rtl/$unit/*.sv; do
     case $file in *_pkg.sv | *_rom.sv) continue ;; esac
+    [[ -z $FILES || " $FILES " == *" $file "* ]] || continue
     candidates "$unit" "$file"
   done
 done >"$pool"

@@ -7,6 +7,7 @@ cd "$(dirname "$0")/../.."
 
 TABLE=dv/mutants/mutants.tsv
 OUT=$(realpath -m "${BUILD:-build}")/mutants
+TEST_LOGS=$(realpath -m "${BUILD:-build}")/test
 TIMEOUT=${MUTANT_TIMEOUT:-600}
 PARALLEL=${MUTANT_PARALLEL:-3}
 
@@ -16,7 +17,29 @@ report() {
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$@" | tee "$OUT/$1/result"
 }
 
-# Jobs are mutant ids and base:UNIT, the unmutated copy of a unit's tests
+# Group of make test in which every target given passed, on sources that have
+# not changed since. run_targets.sh leaves one line per group, "GROUP RC WALL
+# CPU", and groups join their targets with +.
+passed_in_make_test() {
+  local target rc_file group rc groups=""
+  for target in "$@"; do
+    local found=""
+    for rc_file in "$TEST_LOGS"/*.rc; do
+      [[ -f $rc_file ]] || continue
+      read -r group rc _ < "$rc_file" || continue
+      [[ "+$group+" == *"+$target+"* && $rc == 0 ]] || continue
+      [[ -z $(find rtl dv include Makefile -newer "$rc_file" -print -quit) ]] || continue
+      found=$group
+    done
+    [[ -n $found ]] || return 1
+    [[ " $groups " == *" $found "* ]] || groups="${groups:+$groups }$found"
+  done
+  echo "$groups"
+}
+
+# Jobs are mutant ids and base:UNIT, the unmutated copy of a unit's tests.
+# The unmutated tests are not run a second time when make test passed them on
+# the same sources.
 run_one() {
   local job=$1 id unit file line class operator old new test waiver
   if [[ $job == base:* ]]; then
@@ -25,6 +48,11 @@ run_one() {
     test=$(awk -F'\t' -v u="$unit" '$1 ~ /^M/ && $2 == u { print $9 }' "$TABLE" | sort -u | tr '\n' ' ')
     if [[ -z ${test// /} ]]; then
       report "$id" "$unit" no-rows 0s 0s "no row of the table names this unit"
+      return
+    fi
+    local groups
+    if groups=$(passed_in_make_test $test); then
+      report "$id" "$unit" passed 0s 0s "passed in make test ($groups), not run again"
       return
     fi
   else
@@ -91,8 +119,8 @@ run_one() {
   fi
   report "$id" "$unit" "$result" "${wall}s" "$((user + system))s" "$note"
 }
-export -f report run_one
-export TABLE OUT TIMEOUT
+export -f report run_one passed_in_make_test
+export TABLE OUT TEST_LOGS TIMEOUT
 
 # ----------------------------------------------------------------------------
 # Job list

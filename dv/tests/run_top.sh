@@ -27,7 +27,9 @@ while [ $# -gt 0 ]; do
   esac
 done
 
-streams="$build/streams"
+# The plain and counting harness builds share one folder of x264 streams and
+# golden decodes, so that a stream used by rows of both is made once.
+streams="$(dirname "$build")/top-streams"
 sgstreams="$(dirname "$build")/streamgen/streams"
 logs="$build/logs"
 mkdir -p "$streams" "$logs"

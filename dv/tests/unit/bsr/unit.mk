@@ -21,7 +21,7 @@ $(BSR_BIN): $(BSR_SRCS)
 	@mkdir -p $(BSR_DIR)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
 	  --top-module ids_bsr_tb -f dv/tests/unit/bsr/bsr_tb.f \
-	  dv/tests/unit/bsr/tb_bsr.cpp -CFLAGS "-O2 -I$(CURDIR)/dv/tests/unit/bsr" \
+	  dv/tests/unit/bsr/tb_bsr.cpp -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS "-I$(CURDIR)/dv/tests/unit/bsr" \
 	  --Mdir $(BSR_DIR)/obj -o Vids_bsr_tb
 
 # Streams are encoded at test time from lavfi sources

@@ -108,7 +108,7 @@ CABAC_VERILATE = $(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall \
 	  -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-UNUSEDPARAM \
 	  --top-module ids_cabac_tb -f $(CABAC_TB_F) -f rtl/cabac/cabac.f $(CABAC_CHK) \
 	  dv/tests/unit/cabac/ids_cabac_tb.sv dv/tests/unit/cabac/tb_cabac.cpp \
-	  $(abspath dv/model/ids_bits.cpp) -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)"
+	  $(abspath dv/model/ids_bits.cpp) -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(abspath dv/model)"
 
 $(CABAC_DIR)/obj/Vids_cabac_tb: $(CABAC_TB_SRCS) $(wildcard dv/model/*.cpp dv/model/*.h)
 	@mkdir -p $(CABAC_DIR)/obj

@@ -24,7 +24,7 @@ $(CAVLC_OBJ)/Vtb_cavlc_top: $(CAVLC_SRC) $(CAVLC_CPP) dv/tests/unit/cavlc/cavlc_
 	@mkdir -p $(CAVLC_OBJ)
 	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert \
 	  -Mdir $(CAVLC_OBJ) --top-module tb_cavlc_top $(CAVLC_SRC) $(CAVLC_CPP) $(CAVLC_MODEL) \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/tests/unit/cavlc)" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath dv/tests/unit/cavlc)" \
 	  >$(CAVLC_OBJ)/build.txt 2>&1 || { cat $(CAVLC_OBJ)/build.txt; exit 1; }
 
 # Encoder streams: CAVLC High profile, frame pictures, several slices

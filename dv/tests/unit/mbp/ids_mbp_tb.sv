@@ -108,7 +108,12 @@ module ids_mbp_tb
     output logic [15:0] w_nb_ctx,
     output logic [15:0] w_mb_info,
     output logic [15:0] w_dbf_info,
-    output logic [15:0] w_mv_part
+    output logic [15:0] w_mv_part,
+
+    // Sequencer probes for the test's own case counts
+    output logic marker_sent,
+    output logic marker_wait,
+    output logic gap_entry
 );
 
   assign w_mb_syntax = 16'($bits(mb_syntax_t));
@@ -287,6 +292,17 @@ module ids_mbp_tb
       .nbr_spill  (nbr_spill.store),
       .nbctx_spill(nbctx_spill.store)
   );
+
+  // ==========================================================================
+  // Sequencer probes
+  // ==========================================================================
+  // A bank release that finds the engine empty but the previous marker still
+  // in ids_mbp_out, so the release waits for that marker to leave.
+  assign marker_sent = u_mbp.marker_valid;
+  assign marker_wait = (u_mbp.u_ctl.state == u_mbp.u_ctl.ST_RELEASE) && u_mbp.eng_idle &&
+      !u_mbp.res_valid && (u_mbp.u_ctl.held || (u_mbp.u_ctl.tok.kind == SYN_PIC_END)) &&
+      (u_mbp.marker_valid || u_mbp.marker_busy);
+  assign gap_entry = u_mbp.u_nbctx.gap_wr;
 
 endmodule
 

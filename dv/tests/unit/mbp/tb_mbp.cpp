@@ -660,6 +660,12 @@ class Bench {
   int errors = 0;
   int checks = 0;
   long strays = 0;
+  // +hold_out stops every back-end stream for runs of cycles, started at
+  // random and after every slice marker, so that a marker waits in
+  // ids_mbp_out while the sequencer reaches the next bank release.
+  bool hold_out = false;
+  long marker_waits = 0;
+  long gap_entries = 0;
 
   void fail(const char *what, int pic, int mb, long exp, long got) {
     if (errors < 40)
@@ -698,6 +704,8 @@ class Bench {
   std::deque<std::pair<uint64_t, int>> write_rsp_;
   int ready_percent_ = 70;
   int latency_ = 0;
+  int hold_left_ = 0;
+  bool wait_seen_ = false;
 
  public:
   void set_perf(int ready, int latency) {
@@ -819,9 +827,15 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     int held;   // requests: index of a held top record to take into the model first
   };
   std::vector<Ev> evs;
+  int position = 0;
   for (size_t s = 0; s < plan.slices.size(); s++) {
     const std::vector<MbSyn> &mbs = plan.slices[s].mbs;
     evs.push_back({1, (int)s, -1, 0, -1});
+    // Hold runs send a dropped slice's start alone, as the entropy decoders
+    // do. The store keeps no spill order for macroblocks of such a slice.
+    if (hold_out && plan.slices[s].hdr.first_mb < position) continue;
+    position = plan.slices[s].hdr.first_mb;
+    if (!mbs.empty()) position = std::max(position, mbs.back().mb_addr + 1);
     for (size_t m = 0; m < mbs.size(); m++) {
       const MbSyn &mb = mbs[m];
       bool top = cfg.mbaff && !(mb.mb_addr & 1);
@@ -932,6 +946,17 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     top_->dbf_ready = chance(ready_percent_);
     top_->ref_ready = chance(ready_percent_);
     top_->mci_ready = chance(ready_percent_);
+    if (hold_out) {
+      if (hold_left_ == 0 && chance(1)) hold_left_ = rnd(20, 200);
+      if (hold_left_ > 0) {
+        hold_left_--;
+        top_->itq_ready = 0;
+        top_->ipr_ready = 0;
+        top_->dbf_ready = 0;
+        top_->ref_ready = 0;
+        top_->mci_ready = 0;
+      }
+    }
     memory_side();
 
     // ------------------------------------------------------------ sample
@@ -939,6 +964,10 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     top_->eval();
     dump();
     bool progress = false;
+    if (hold_out && top_->marker_sent) hold_left_ = std::max(hold_left_, rnd(40, 200));
+    if (top_->marker_wait && !wait_seen_) marker_waits++;
+    wait_seen_ = top_->marker_wait;
+    if (top_->gap_entry) gap_entries++;
 
     if (ev < evs.size()) {
       const Ev &e = evs[ev];
@@ -1769,8 +1798,16 @@ int main(int argc, char **argv) {
   }
   rng.seed(seed);
   Bench bench(false);
-  for (int i = 1; i < argc; i++)
+  for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+perf", 5)) bench.set_perf(100, 200);
+    // Dropped slices followed by a slice without a gap give two bank
+    // releases with no macroblock between them.
+    if (!strcmp(argv[i], "+hold_out")) {
+      bench.hold_out = true;
+      damage.drop = 80;
+      damage.gap = 25;
+    }
+  }
 #ifdef MBP_TRACE
   for (int i = 1; i < argc; i++)
     if (!strncmp(argv[i], "+trace_pic=", 11)) bench.trace_pic = atoi(argv[i] + 11);
@@ -1838,9 +1875,15 @@ int main(int argc, char **argv) {
          m.count_dropped, bench.strays);
   printf("uncovered %s: before a slice %ld, after the last slice %ld; slices closed by an error %ld\n",
          mbaff_percent ? "units" : "macroblocks", gap_units, tail_units, end_errors);
+  printf("empty entries written %ld; bank releases held behind a pending marker %ld\n", bench.gap_entries,
+         bench.marker_waits);
   // A damage run that met none of the cases it is aimed at has tested nothing
   if (damage.tail > 0 && (gap_units == 0 || tail_units == 0 || end_errors == 0 || m.count_dropped == 0)) {
     printf("damage run without every case of damage\n");
+    bench.errors++;
+  }
+  if (bench.hold_out && (bench.marker_waits == 0 || bench.gap_entries == 0)) {
+    printf("hold run without a bank release held behind a pending marker, or without empty entries\n");
     bench.errors++;
   }
   for (int t = 0; t < 3; t++)

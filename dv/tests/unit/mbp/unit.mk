@@ -16,25 +16,34 @@ MBP_SRC   := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv rtl/if/ids_
              $(MBP_DIR)/ids_mbp_tb.sv
 MBP_CPP   := $(MBP_DIR)/tb_mbp.cpp $(MBP_DIR)/mbp_model.cpp
 
-.PHONY: test-mbp
+.PHONY: test-mbp test-mbp-large test-mbp-small
 
 $(MBP_BUILD)/%/Vids_mbp_tb: $(MBP_SRC) $(MBP_CPP) $(MBP_DIR)/mbp_model.h
 	@mkdir -p $(MBP_BUILD)/$*
 	$(VERILATOR) --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module ids_mbp_tb -GSMALL=$$([ $* = large ] && echo 0 || echo 1) \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/$(MBP_DIR)" --build-jobs $(JOBS) \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(CURDIR)/$(MBP_DIR)" --build-jobs $(JOBS) \
 	  -Mdir $(MBP_BUILD)/$* $(MBP_SRC) $(addprefix $(CURDIR)/,$(MBP_CPP)) >$(MBP_BUILD)/$*.log 2>&1 \
 	  || (tail -30 $(MBP_BUILD)/$*.log; exit 1)
 
-test-mbp: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/small/Vids_mbp_tb
+# Each build's runs follow its own build, so that a failing large run stops
+# a mutant's copy before the small build is made.
+test-mbp: test-mbp-large test-mbp-small
+
+test-mbp-large: $(MBP_BUILD)/large/Vids_mbp_tb
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=1 +pictures=60 +max_width=24
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=2 +pictures=60 +max_width=6 +reset=15
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=4 +pictures=48 +max_width=20 +mbaff=100
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=9 +pictures=48 +max_width=24 +mbaff=30 +damage
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=13 +pictures=48 +max_width=24 +mbaff=30 +damage +hold_out
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/trace_large all
+
+test-mbp-small: $(MBP_BUILD)/small/Vids_mbp_tb
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=3 +pictures=48 +max_width=16 +mbaff=30 +reset=10
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=7 +pictures=48 +max_width=16 +mbaff=30 +damage
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=8 +pictures=24 +min_width=17 +max_width=24 +mbaff=30 +damage
-	$(MBP_BUILD)/large/Vids_mbp_tb +seed=9 +pictures=48 +max_width=24 +mbaff=30 +damage
-	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/trace_large all
+	$(MBP_BUILD)/small/Vids_mbp_tb +seed=11 +pictures=48 +max_width=16 +mbaff=30 +damage +hold_out
+	$(MBP_BUILD)/small/Vids_mbp_tb +seed=12 +pictures=32 +min_width=17 +max_width=24 +mbaff=30 +damage +hold_out
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_BUILD)/trace_small narrow
 
 TEST_TARGETS += test-mbp
@@ -49,3 +58,17 @@ test-mbp-trace-small-wide: $(MBP_BUILD)/small-wide/Vids_mbp_tb
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small-wide/Vids_mbp_tb $(MBP_BUILD)/trace_small_wide wide
 
 TEST_TARGETS += test-mbp-trace-small-wide
+
+# Held back end in spilling pictures, at two seeds that failed while the hold
+# runs still sent the macroblocks of dropped slices, on a build of its own.
+.PHONY: test-mbp-hold-spill
+
+test-mbp-hold-spill: $(MBP_BUILD)/small-hold/Vids_mbp_tb
+	@status=0; \
+	for seed in 20 29; do \
+	  $(MBP_BUILD)/small-hold/Vids_mbp_tb +seed=$$seed +pictures=32 +min_width=17 +max_width=24 \
+	    +mbaff=30 +damage +hold_out || status=1; \
+	done; \
+	exit $$status
+
+TEST_TARGETS += test-mbp-hold-spill

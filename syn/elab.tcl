@@ -38,19 +38,11 @@ if {$undriven > 0} {
   error "elab: $undriven undriven nets"
 }
 
-# Latches
-yosys select -set latches t:\$dlatch t:\$adlatch t:\$dlatchsr
-set latch_count [llength [yosys select -list @latches]]
-if {$latch_count > 0} {
-  yosys select -list @latches
-  error "elab: $latch_count latch cells inferred"
-}
+# Latches. select -assert-none stops the run and lists the cells.
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
-# Loops, undriven and multiply driven nets
+# Combinational loops, undriven and multiply driven nets. check follows
+# loops bit by bit, so a word-wide cell that only passes some bits back is
+# not counted as a loop.
 yosys check -assert
-yosys scc -select
-set loop_count [llength [yosys select -list %]]
-if {$loop_count > 0} {
-  error "elab: combinational loop through $loop_count cells"
-}
 yosys stat

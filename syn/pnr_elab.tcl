@@ -82,7 +82,10 @@ set cells {}
 foreach module $children {
   lappend cells $top/t:$module
 }
-yosys expose -evert {*}$cells
+# expose with no selection would take every wire of the design
+if {[llength $cells] > 0} {
+  yosys expose -evert {*}$cells
+}
 
 # Clock and reset of a removed child are timed in its own block
 yosys delete -port $top/w:*.clk $top/w:*.rst_n

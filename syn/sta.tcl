@@ -72,6 +72,12 @@ puts $fh [format "hold_wns %.1f" [worst_slack -min]]
 puts $fh [format "hold_tns %.1f" [total_negative_slack -min]]
 puts $fh "hold_violations [sta::endpoint_violation_count min]"
 puts $fh "blackboxes [llength $blackboxes] [join [lsort $blackboxes] ,]"
+# The register clock pin that the port delays count from (constraints.sdc)
+set io_reference none
+if {[info exists ::ids_io_pin] && $::ids_io_pin ne ""} {
+  set io_reference [get_full_name $::ids_io_pin]
+}
+puts $fh "io_reference $io_reference"
 
 # Reset paths, cut before placement
 set reset_ports {}
@@ -100,6 +106,7 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
 if {$placed} {
   report_checks -path_delay min -group_path_count 20 -endpoint_path_count 1 \
     -format summary > $report_dir/paths_hold.txt
+  report_clock_latency > $report_dir/clock_latency.txt
 }
 if {$placed && $reset_ports ne ""} {
   report_checks -path_delay max -from $reset_ports -fields {fanout cap slew} \

@@ -30,6 +30,13 @@ export GDS_ALLOW_EMPTY       = fake.*
 # Unit interfaces are wide, so pins may sit on every track of the die edge
 export PLACE_PINS_ARGS       = -min_distance 1 -min_distance_in_tracks
 export SKIP_LAST_GASP        = 1
+# The hold repairs after clock tree synthesis and global routing work on
+# estimated parasitics, and detailed routing moves hold slack by up to about a
+# picosecond. Repaired to exactly zero, a register whose output feeds back to
+# its own input through the enable mux then fails by a fraction of a
+# picosecond at the fast corner after routing, so the repair aims 5 ps above
+# zero. The post-route timing still passes at zero slack, not at the margin.
+export HOLD_SLACK_MARGIN     = 5
 
 # ----------------------------------------------------------------------------
 # Macros the RAM wrappers can choose

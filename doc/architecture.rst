@@ -272,13 +272,28 @@ spilling picture an empty entry waits for the record above it, like any other
 write (section 6.3).
 
 The sequencer sends the marker of a slice bank when it takes the next slice
-start or the picture end. It takes either only once the motion engine holds
-no macroblock and no marker is pending, and ``ids_mbp_out`` sends a marker
-only after the macroblock in hand, so the marker follows every partition of
-the slice. A marker waits there only for room in the two partition queues,
-and no second marker can overwrite it. Empty entries therefore change only
-when a slice start or the picture end reaches the sequencer, never whether
-it does, and every slice bank gets its marker.
+start or the picture end. ``ids_mbp_out`` holds one marker and sends it once
+the macroblock in hand has left and both partition queues have room. While
+it holds a marker it takes no result, so the marker follows every partition
+of the slice and waits only for the back end. A second marker would
+overwrite the held one. Two releases with no macroblock between them occur
+when a slice adds none, because it was dropped or closed in its first
+macroblock, and the next slice starts at the decoding position or the
+picture ends there. The sequencer therefore takes a slice start or the
+picture end only when the motion engine is idle, its result register is
+empty, and no marker is being sent or held in ``ids_mbp_out``. The held
+marker then always leaves before the next one is made.
+
+Empty entries are written in ``ids_mbp_nbctx`` ahead of the token queue,
+before the held slice start or picture end enters it. An entry waits only
+for the entropy context store itself, and in a spilling picture for the
+record above. The spill engine returns that record on the store's own
+credits, which its earlier writes have freed. No entry waits for the
+sequencer, the motion engine or ``ids_mbp_out``. The window reads of the
+motion store in ``ids_mbp_nbr`` decide only when the engine takes its next
+load. Entries and window reads therefore change when a slice start or the
+picture end reaches the sequencer, never whether it does or which marker it
+makes, and every slice bank gets its marker.
 
 4.6 Intra neighbours
 --------------------
@@ -425,6 +440,192 @@ above the aim of about one cycle per coefficient. At the top level
 changes, so on that stream the rate is set by the stages behind
 ``ids_cavlc``.
 
+4.9 Interpolation datapath
+--------------------------
+
+``ids_mci`` interpolates from a window of the last seven reference rows, which
+``ids_mci_rows`` keeps together with the horizontal six-tap sums b1 of 16
+columns of each row. A step of the sequencer covers one output row of up to 16
+columns, or in the large build two output rows of a window of at most 13
+columns. ``ids_mci_filt`` takes one step per cycle through three stages of
+identical lanes, one lane per output sample: 16 in the large build and 4 in
+the small build. Each lane is an instance of ``ids_mci_filt_lane``, which forms
+the following in its three stages:
+
+* the vertical six-tap sums h1 and m1 of two full-sample columns, and the pair
+  sums of six b1 values;
+* the centre sum j1 at its full range of 20 bits, the rounded half samples and
+  the bilinear chroma sum;
+* the sample of table 8-12 of ITU-T H.264 by quarter-sample position, the chroma
+  sample, or 128 for a concealed partition without reference.
+
+Chroma is weighted across each row first and then down, which gives exactly
+the sum of the four corner weights of the standard. Each quarter-sample
+position is the rounded mean of two samples, a sample that the table names
+alone being taken twice, so one adder serves all sixteen positions.
+``ids_mci_filt`` itself holds the stage valids and the step of each stage, and
+distributes the window to the lanes.
+
+Each lane reads a fixed position of the window, and no lane selects its own
+columns. The lanes form slices, and each slice takes six window rows from the
+row offset of its group and a run of columns from its first output column,
+two columns further right for a horizontal luma fraction. Lane k of a slice
+reads slice columns k to k + 2 and b1 column k. The slices of each build are
+listed below.
+
+=====  ======  ===============  =============================================
+Build  Slices  Lanes per slice  First output column of a slice
+=====  ======  ===============  =============================================
+large  2       8                column 0 (slice 0), column 8 or, in a
+                                two-row step, column 0 of the newer row
+                                (slice 1)
+small  1       4                4 x chunk, chunk 0 to 3
+=====  ======  ===============  =============================================
+
+A slice is shifted by the set bits of its first column ahead of the row
+offset, so its column selection is one 2:1 stage for slice 1 of the large
+build, two stages in the small build and one stage for the fraction. The bound
+checker asserts that a step names no chunk past the window and that only the
+large build splits its lanes over two rows. The lane is laid out as a block of
+its own, and ``ids_mci_filt`` without its lanes as another (implementation
+document, section 5.3).
+
+4.10 Weighting lanes and prediction buffer
+------------------------------------------
+
+``ids_mci`` produces its prediction in steps of 16 samples in the large build
+and 4 in the small build. Lane i of a step covers column chunk x lanes + i of
+the partition, counted from the partition's first byte x in the buffer row.
+In a narrow window of the large build, lanes 0 to 7 cover one row and lanes 8
+to 15 the same columns of the next row. Buffer rows hold 16 bytes, with 16
+luma rows followed by 8 chroma rows in which Cb and Cr alternate.
+
+``ids_mci_wp`` turns the lane vector once on entry, so that every sample
+reaches the column of its buffer byte, and turns the results back once into
+the two row writes. Each column has its own weighting lane
+(``ids_mci_wp_lane``) and its own bank of first-list samples, so no lane reads
+or writes another column's byte. In the large build the columns of odd rows
+are skewed by eight bytes, because the two lane halves of a narrow step fall on
+adjacent rows with the same bytes and would otherwise meet in one bank. The
+small build's four lanes always cover one 4-byte word of a row, so its columns
+are fixed and the word is part of the bank address. The mapping is listed
+below for row r and byte b.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Column of (r, b)
+     - Lane i of a step goes to column
+     - First-list bank address
+     - Banks
+   * - large
+     - (b + 8 x (r mod 2)) mod 16
+     - (i + x + 8 x (r0 mod 2)) mod 16, r0 the row of lane 0
+     - r
+     - 16 of 24 x 8 bits
+   * - small
+     - b mod 4
+     - i
+     - 4 x r + b / 4
+     - 4 of 96 x 8 bits
+
+The rotation is a multiple of four bytes, because partitions start on a
+multiple of four. Row port p carries the row of parity p, so the way back is
+fixed wiring. Port p takes byte b from column (b + 8 x p) mod 16 in the large
+build and from column b mod 4 in the small build, in whole 4-byte words.
+
+A bi-predicted partition stores its first-list samples in the banks from the
+first pipeline stage and weights them together with the second list. Passes
+run list 0 luma and chroma before list 1, and a bound checker asserts that no
+second-list read meets a first-list store of the same row. Every lane forms
+two products, the first-list or single-list sample times w0 and the
+second-list sample times w1, adds the rounding term 2^(s-1), shifts by s, adds
+the offset and clips to 0 to 255. The shift s is logWD, plus one for
+bi-prediction, and the offset is o0, or (o0 + o1 + 1) >> 1 for bi-prediction.
+Explicit and implicit weights arrive in the same form, and default prediction
+as w = 1 and logWD = 0, so the bi-predictive average is the same path. Cr
+samples sit in the odd columns of a chroma row and take the Cr weights.
+
+``ids_mci_buf`` holds two macroblock slots of these rows in 16 banks of
+12 x 32 bits, each a 1R1W wrapper with registered read. Bank (q, w) holds the
+4-byte word w of every row r with r mod 4 = q, at address 6 x slot + r / 4.
+Partitions are whole words wide, so a row write never writes part of a word.
+Port p writes only the quarters with q mod 2 = p, so the two rows of a cycle
+never meet in one bank. A 4x4 block, luma or chroma, spans four rows from a
+multiple of four, so one read address serves all 16 banks in the cycle. The
+words a block takes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Blocks
+     - Rows
+     - Words of each quarter
+   * - luma 0 to 15, block (bx, by) in the standard's order
+     - 4 x by to 4 x by + 3
+     - bx
+   * - Cb 16 to 19, Cr 20 to 23, block k of its component
+     - 16 + 4 x (k / 2) to 16 + 4 x (k / 2) + 3
+     - 2 x (k mod 2) and 2 x (k mod 2) + 1, even bytes for Cb and odd for Cr
+
+The bank registers hold the block on offer to ``ids_pred_if``. The next block
+is read when they are empty or their block is taken in the same cycle, so the
+buffer sends one block a cycle while ``ids_ipr`` is ready. A slot is free again
+once its last block is in the bank registers, and a row write never reaches
+the slot being read.
+=======
+4.11 Inverse transform datapath
+-------------------------------
+
+``ids_itq`` reads at most one residual buffer chunk per cycle in the large
+build and one every fourth cycle in the small build. The chunk passes through the scaling pipeline of ``ids_itq_scale`` and then through the
+4x4 transform (``ids_itq_idct4``), or through the 8x8 transform
+(``ids_itq_idct8``) for the chunks of an 8x8 quadrant and for I_PCM samples.
+The Intra16x16 and chroma DC values are held in ``ids_itq_scale`` and replace
+position 0 of the AC blocks that follow them.
+
+The scaling pipeline has five stages. The first applies the inverse scan and
+selects each position's weight and normAdjust factor. The second and third
+run the two steps of the luma and chroma DC transforms, which mix positions,
+so they stay in ``ids_itq_scale`` itself. The last two stages are the scaling lanes
+(``ids_itq_scale_lane``). A lane multiplies a level by its factor and holds
+the product, then shifts it with rounding and saturates it to 16 bits, with
+the range error raised for a level outside that range. The large build has
+16 lanes. The small build has four, and lane l takes positions l, l + 4, l + 8
+and l + 12 in the four beats of a block, so it holds four products. The
+shift amounts are the same for every lane and follow the job through the
+pipeline.
+
+For the 4x4 kinds a lane is one raster position after the inverse scan, so
+lane l takes entry l of one of the six 4x4 matrices. Chunk k of an 8x8
+quadrant holds scan positions 4i + k, with i the lane, so a lane meets at
+most eight matrix positions (four chunks, frame and field scan). Its weight is
+selected among those entries of each 8x8 matrix, never among all 64.
+
+The 8x8 transform gathers a quadrant in one of two collect buffers, in scan
+order, and places it in raster order as it reads it. The row pass and the
+column pass each run through one-dimensional 8-point transforms
+(``ids_itq_idct8_1d``), two per pass in the large build and one in the small
+build, each taking one row or column per cycle. Each computes e
+(or h) and registers it, and forms f and g (or k and m) in the next cycle.
+Each named value is saturated to 16 bits, and a value outside that range
+raises the range error. I_PCM samples pass through both steps unchanged.
+The row pass writes one of two row buffers, and the column pass rounds its
+results and writes one of two output buffers, which are read as four 4x4
+blocks. The 8x8 transform has no 4-point step. ``ids_itq_idct4`` transforms
+a whole 4x4 block per cycle in two registered passes.
+
+The lane instances of each build are listed below.
+
+======================  =====  =====  ========================================
+Module                  Large  Small  Function
+======================  =====  =====  ========================================
+``ids_itq_scale_lane``  16     4      scaling of one position per beat
+``ids_itq_idct8_1d``    4      2      one row or column per cycle, in either
+                                      pass
+======================  =====  =====  ========================================
+
 5. Pipeline and budgets
 =======================
 
@@ -535,6 +736,33 @@ picture, looks up one window row per cycle, allocates miss entries and issues
 fills. Lines referenced by a pending request are locked until the data stage has
 read them. The data stage works in request order and delivers one row of up to 21
 bytes, or two rows of up to 13 bytes, per cycle.
+
+Tags and line state are divided into eight tag banks, selected by the two low
+bits of the picture row and the low bit of the band. A bank (``ids_ref_tag_bank``)
+holds the tag RAM, the valid, present and lock state and the replacement pointers
+of its own sets. In each cycle it serves one lookup, with the allocation and the
+lock in the looked-up set, one release, one fill completion and one presence
+query. The tag and data stages reach a bank through one multiplexer per port,
+selected by the bank bits of the line, and take its answers back the same way.
+
+Requests of one kind never meet on a bank, so no bank arbitrates or stalls. The
+four lines of a beat are rows y and y+1 of bands b and b+1, and they differ in
+the two low row bits or in the low band bit. A field reference reads rows y and
+y+2 of the frame, which also differ in those row bits. Where clamping at the
+picture edge maps both rows onto one, the beat looks up that row once, and the
+entry it leaves needs only that row. The lookup, release and presence query
+multiplexers take the need bits of the beat or entry, so a line that is not
+needed never takes a bank port. One beat is looked up at a time, a release
+names the lines of one entry, which are the lines of one beat, and one fill
+completes in a cycle. A lock and a release of one line in one cycle cancel in
+the bank.
+
+A line counts one lock for each entry that names it, up to 31. A beat waits in
+the lookup stage while any way of a set it looks up is at that limit. The locks
+it waits for belong to entries ahead of it in the data queue, which the data
+stage releases without waiting for the tag stage, so the wait always ends. The
+waiting beat holds no lock yet, and the lines it has already allocated stay out
+of replacement because no other beat allocates until it leaves.
 
 Data RAM banks are selected by the 16-byte word and the two low bits of the
 picture row. The plan selected banks by row parity only, which conflicts when a
@@ -704,12 +932,62 @@ frame kinds unchanged.
 --------------
 
 ``ids_dbf`` filters macroblocks in decoding order, which in MBAFF is the top
-and then the bottom macroblock of each pair, pairs in raster order. It keeps
-the current macroblock in a block buffer, the left macroblock or left pair in
-two left buffers, the rows above in a top store loaded from the line store, and
-in MBAFF the finished top macroblock in a pair buffer while the bottom one is
-filtered. Blocks hold a macroblock's own rows, so the rows of a field
-macroblock are its field lines.
+and then the bottom macroblock of each pair, pairs in raster order.
+Reconstructed blocks are written straight into a macroblock slot of the sample
+banks, and the macroblock stays in its slot while it is filtered, while it is
+the left macroblock or half of the left pair of the next one, and in MBAFF
+while the top macroblock of a pair waits for the bottom one. Slot n holds
+macroblock n mod 16 of the picture. Role pointers name the slots of the
+current macroblock, of the pair's top macroblock and of the two left
+macroblocks, and move when a macroblock starts, so no samples are copied. The
+rows above are held in a top store loaded from the line store. Blocks hold a
+macroblock's own rows, so the rows of a field macroblock are its field lines.
+
+The banks hold row slices of four samples, and every bank has one read and one
+write address per cycle. Sixteen ``ids_ram_1r1w`` banks of 128 words of 32
+bits hold the slots, in two groups of eight, and eight flip-flop banks of six
+words hold the top store. The bank of a slice follows from its block number
+blk and its row in the block. A slot block is numbered {by[1], bx[1], by[0],
+bx[0]} for luma and 16 + {component, block row, block column} for chroma. A
+top store block is {t[2], column} for luma row t above and 8 + {component,
+column} for chroma. The mapping is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Slot banks
+     - Top store banks
+   * - Group
+     - slot[1] in MBAFF, slot[0] otherwise
+     - --
+   * - Half
+     - blk[1] xor blk[0]
+     - blk[2] xor blk[0]
+   * - Lane
+     - {row[1] xor blk[2], row[0]}
+     - {row[1] xor blk[1], row[0]}
+   * - Word
+     - slot without its group bit, then blk[4:1]
+     - blk[3:1]
+
+The group alternates between consecutive macroblocks, or pairs in MBAFF, so
+the left macroblock or pair is always in the other group. The half is the
+checkerboard of 4x4 blocks, so the two sides of an inner edge, and the rows of
+the pair's top macroblock above the bottom frame macroblock, lie in opposite
+halves. The lane is a one-to-one map of the four rows of a block, so the four
+slices of an op that stay in one block take the four lanes of one half. An op
+whose slices span two blocks of one column, the parity-grouped left-edge ops
+(rows r, r + 2, r + 4 and r + 6) and the extra passes of the top edge, has
+two slices in each half with different lanes. The xor with blk[2] puts the four
+block columns of one picture row in four banks, so a row is read in one cycle.
+A parity-grouped left-edge op could not be served within one group, because
+its q rows take two lanes of each half while its p rows, four rows of one
+block, take all four lanes of one half. This is why the left macroblock lives
+in the other group. Chroma p3 and p2 of a field top edge, which the filter never
+uses, point to the other field's rows so that the four slices take four banks.
+The bound checker of ``ids_dbf`` asserts that no two requests meet one bank in
+a cycle.
 
 Every edge of a macroblock is cut into segments of four lines, and each
 segment is one op in a fixed order: luma left edge, chroma left edges, luma
@@ -718,10 +996,15 @@ horizontal edges, chroma top edges, chroma inner horizontal edges. An op names
 its p and q sides as four row slices of four samples, each a pointer to a
 block and a row. The pipeline decodes the op, computes the boundary strength
 and thresholds, reads the slices, filters them in two stages and writes the
-changed samples back. Ops that share samples are at least four cycles apart,
-which covers the three-cycle read-to-write latency. The large build filters
-four lines per cycle and the small build two, so an op takes one or two
-cycles.
+slices back whole, with the unchanged samples as read. The registered read of
+the banks serves as the register of the read stage, so an op writes its
+slices three cycles after its read, and ops that share slices are at least
+four cycles apart. The large build filters four lines per cycle and the small
+build two, so an op takes one or two cycles. In the small build an op is read
+once, its first two lines wait in registers, and its slices are written after
+the second two. A slice is written only when one of its lines is filtered.
+The left-edge ops of a picture's first column read nothing, because the left
+slot may be stale there, and write nothing, because their bS is 0.
 
 The op pointers carry the MBAFF geometry of ITU-T H.264, clause 8.7.1 and
 table 6-4:
@@ -738,7 +1021,7 @@ table 6-4:
 * The top edge of a field macroblock uses the rows of its own parity above,
   from the top field macroblock of a field pair above or from the bottom frame
   macroblock of a frame pair above. The bottom macroblock of a frame pair
-  filters its top edge against the pair buffer.
+  filters its top edge against the slot of the top macroblock.
 
 Boundary strength follows clause 8.7.2.1. Across a macroblock edge between a
 frame and a field macroblock (mixedModeEdgeFlag) a macroblock without intra
@@ -760,8 +1043,33 @@ The left macroblock or pair leaves once the current one has filtered its left
 edges, except the last three luma rows and the last chroma row (six and two in
 MBAFF), which leave from the top store once the next row has filtered its top
 edges. Beside a frame pair the upper half of the left pair is final after the
-top macroblock and leaves then, and the rest after the bottom one. The line
-store is written with the left pair in the same step.
+top macroblock and leaves then, and the rest after the bottom one. Rows are
+read through the bank ports, one picture row of four slices per cycle. The
+luma rows of the left macroblock leave once the luma left edge is written,
+while the chroma left edge ops still read the left group, so no left row is
+read in a cycle in which a left edge op is in its decode stage. The luma rows
+above leave once the luma top edge is written, and give way to the chroma top
+edge ops that read the top store under the same rule. In the small build the
+second line group of an op filters the data held in the bank outputs, which
+the same rule keeps unchanged.
+When the current macroblock writes the left pair to the line store, its pass
+goes on to the last rows, and the eight luma and four chroma rows of the line
+store word are collected in a word register on the way. In a one-column
+picture that word holds the rows above the current macroblock itself, so the
+top store is loaded again from the word register once it is written, and the
+horizontal edges wait for it.
+
+The sequence handles four hazards. Role pointers move only when a macroblock
+starts, after every op and row read of the previous macroblock has completed,
+so no role changes under an edge still being filtered. Up to three
+macroblocks are received ahead of the one in the filter. The blocks of the
+next macroblock, or of the next pair in MBAFF, go to the other group, and a
+block that meets a write-back in the half of its group waits for the next
+cycle. Slots in use, from the left pair to the last macroblock received, span
+at most seven of the sixteen. A bank holds its read data only until the next
+read, so a row is taken from the bank outputs in the cycle after its read and
+is read only when the output queue has room, and the rows above are not read
+while an op that reads them is in its read stage.
 
 The cycles per macroblock measured by ``make test-dbf-large`` and ``make
 test-dbf-small`` without stalls are listed below, against budgets of 60 and
@@ -775,14 +1083,23 @@ test-dbf-small`` without stalls are listed below, against budgets of 60 and
      - Small build
    * - progressive, 256 x 2 (small build 16 x 2) macroblocks, random
        parameters
-     - 55.6
-     - 104.5
+     - 53.1
+     - 102.6
    * - progressive x264 stream, 11 x 9 macroblocks
-     - 56.4
-     - 103.5
+     - 53.5
+     - 101.5
    * - MBAFF x264 streams, 8 x 4 to 10 x 6 macroblocks
-     - 57.0 to 60.0
-     - 104.3 to 106.8
+     - 55.5 to 59.7
+     - 102.2 to 104.8
+
+A one-column picture takes longer (73.8 and 113.5 cycles for the 1 x 4
+picture of the random set), because its horizontal edges wait for the word
+register. A picture of mostly field pairs also exceeds the large build's
+budget: an x264 MBAFF stream of 10 x 6 macroblocks coded entirely as field
+pairs takes 60.8 cycles per macroblock, because the left pair of a field pair
+is final only after the bottom macroblock, which then passes its 48 rows and
+the 8 rows above at one row per cycle. The flip-flop buffers of the previous
+design took the same time.
 
 6.7 On-chip arrays
 ------------------
@@ -798,14 +1115,17 @@ no write mask). The wrapper picks the macro shape whose grid costs the least
 floorplan area, and smaller arrays stay in flip-flops. Every instance is a
 1R1W wrapper and its macro has the same two ports, so no unit arbitrates
 between a write and a read of one array. Both ports can meet on one address,
-and the read then returns the old word.
+and the read then returns the old word. The read data is held until the next
+read, which the deblocking banks rely on (section 6.6), so a memory that
+replaces a macro must hold it too.
 
 The wrapper instances of both builds are listed below. Count is the number of
 instances of the same shape, Bits the size of one instance and Macros the macro
 total of all of them. The counts follow from the wrapper's rule. The
 synthesized units hold exactly these macros (``make synth``), except the large
 build's ``ids_bsr``, whose netlist is older than the 4,096-bit threshold
-(implementation document, section 3).
+(implementation document, section 3), and ``ids_dbf`` of both builds, whose
+netlists predate its sample banks.
 
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
 Build  Unit     Instance                                       Count  Depth  Width  Bits     Macro               Macros
@@ -816,12 +1136,14 @@ large  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      256    646
 large  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
 large  ids_mbp  ``u_colr.u_ram``                               1      64     128    8,192    fakeregfile_64x64   2
 large  ids_itq  ``u_buf.u_ram``                                1      108    256    27,648   fakeregfile_128x64  4
-large  ids_ref  ``u_tag.g_tag_ram[b].u_tag_ram``               8      16     96     1,536    flip-flops          --
+large  ids_ref  ``u_tag.g_bank[b].u_bank.u_tag_ram``           8      16     96     1,536    flip-flops          --
 large  ids_ref  ``u_data.u_queue.u_ram``                       1      128    61     7,808    fakeregfile_128x64  1
 large  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     128    128    16,384   fakeregfile_128x64  32
 large  ids_mci  ``u_wgt.g_list[l].u_table``                    2      32     116    3,712    flip-flops          --
+large  ids_mci  ``u_wp.g_bank[c].u_bank``                      16     24     8      192      flip-flops          --
+large  ids_mci  ``u_buf.g_quarter[q].g_word[w].u_bank``        16     12     32     384      flip-flops          --
 large  ids_ipr  ``u_line``                                     1      256    512    131,072  fakeregfile_128x64  16
-large  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
+large  ids_dbf  ``u_buf.g_bank[b].u_ram``                      16     128    32     4,096    fakeregfile_128x64  16
 large  ids_dbf  ``u_store.u_line``                             1      256    2160   552,960  fakeregfile_128x64  68
 large  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6
 small  ids_bsr  ``u_dma.u_buffer``                             1      32     128    4,096    fakeregfile_32x46   3
@@ -830,12 +1152,14 @@ small  ids_mbp  ``u_mvp.u_nbr.u_line``                         1      16     646
 small  ids_mbp  ``u_mvp.u_direct.u_dsf``                       1      128    12     1,536    flip-flops          --
 small  ids_mbp  ``u_colr.u_ram``                               1      16     128    2,048    flip-flops          --
 small  ids_itq  ``u_buf.u_ram``                                1      108    256    27,648   fakeregfile_128x64  4
-small  ids_ref  ``u_tag.g_tag_ram[b].u_tag_ram``               8      4      96     384      flip-flops          --
+small  ids_ref  ``u_tag.g_bank[b].u_bank.u_tag_ram``           8      4      96     384      flip-flops          --
 small  ids_ref  ``u_data.u_queue.u_ram``                       1      32     53     1,696    flip-flops          --
 small  ids_ref  ``u_data.g_row_bank[r].g_word_bank[w].u_ram``  16     32     128    4,096    fakeregfile_32x46   48
 small  ids_mci  ``u_wgt.g_list[l].u_table``                    2      32     116    3,712    flip-flops          --
+small  ids_mci  ``u_wp.g_bank[c].u_bank``                      4      96     8      768      flip-flops          --
+small  ids_mci  ``u_buf.g_quarter[q].g_word[w].u_bank``        16     12     32     384      flip-flops          --
 small  ids_ipr  ``u_line``                                     1      16     512    8,192    fakeregfile_32x46   12
-small  ids_dbf  ``u_rx``                                       1      64     128    8,192    fakeregfile_64x64   2
+small  ids_dbf  ``u_buf.g_bank[b].u_ram``                      16     128    32     4,096    fakeregfile_128x64  16
 small  ids_dbf  ``u_store.u_line``                             1      16     2160   34,560   fakeregfile_32x46   47
 small  ids_axi  ``u_wb.u_rows``                                1      384    128    49,152   fakeregfile_128x64  6
 =====  =======  =============================================  =====  =====  =====  =======  ==================  ======
@@ -908,61 +1232,12 @@ delay by one cycle, so every FIFO below stays in flip-flops for that reason.
      - 16 x 136
      - 2,176
      - FIFO of motion partitions
-   * - ``ids_ref``
-     - ``u_tag.line_lock``
-     - large
-     - 512 x 5
-     - 2,560
-     - lock counters, of which the tag stage compares every way of four
-       sets, increments up to four and decrements up to four in each cycle
-   * - ``ids_mci``
-     - ``u_buf.g_slot[s].store``, two instances
-     - both
-     - 24 x 128
-     - 3,072 each
-     - prediction buffer slot, written by two byte-masked row ports and read
-       as a 4x4 block across four rows in each cycle
-   * - ``ids_mci``
-     - ``u_wp.first_list``
-     - both
-     - 24 x 128
-     - 3,072
-     - first-list samples of a bi-predicted window, in which every lane
-       reads and writes its own byte in up to two rows in each cycle
    * - ``ids_mci``
      - ``u_wgt.g_list[l].u_table``, two instances
      - both
      - 32 x 116
      - 3,712 each
      - 1R1W wrapper under 4,096 bits (flip-flop path)
-   * - ``ids_dbf``
-     - ``u_buf.cur_blk``
-     - both
-     - 24 x 128
-     - 3,072
-     - block buffer, read and written four row slices a cycle and copied
-       whole into the pair and left buffers
-   * - ``ids_dbf``
-     - ``left_blk``
-     - both
-     - 48 x 128
-     - 6,144
-     - two left buffers, each loaded whole from the block or pair buffer in
-       one cycle and read and written four row slices a cycle
-   * - ``ids_dbf``
-     - ``u_buf.pair_blk``
-     - both
-     - 24 x 128
-     - 3,072
-     - pair buffer of MBAFF, loaded whole from the block buffer and read and
-       written four row slices a cycle
-   * - ``ids_dbf``
-     - ``u_store.bypass_data``
-     - both
-     - 1 x 2,160
-     - 2,160
-     - one line store record, a write held for a read of the same column in
-       the next cycle
    * - ``ids_dbf``
      - ``u_store.u_line.g_window.fill_asm``
      - small
@@ -976,6 +1251,10 @@ delay by one cycle, so every FIFO below stays in flip-flops for that reason.
      - 1 x 2,176
      - 2,176
      - one-record FIFO of a record waiting to be spilled
+
+The top store of ``ids_dbf`` (``u_buf.top_mem``, eight banks of 6 x 32 bits,
+1,536 bits in all) and its line store word register (``u_store.word_rows``,
+1,536 bits) are below that size and stay in flip-flops.
 
 7. Errors and concealment
 =========================

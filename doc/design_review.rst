@@ -9,7 +9,10 @@ The architecture plan was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan added five cases. The
 changes made to the architecture after that were reviewed the same way, from the
-architecture document and the interface specification alone (section 4). Each
+architecture document and the interface specification alone (section 4). The
+storage and lanes rebuilt to fit the layout blocks were reviewed from the RTL
+and the architecture document, by reviewers who had not written them, and
+their cases were also run as directed simulations (sections 6 and 7). Each
 finding below gives the failing case, its severity, the fix taken into the
 architecture (or the reason for none) and the test or run that covers it. The
 status column says whether that test runs today.
@@ -244,7 +247,8 @@ what was expected against what was seen. Row L5 records a later change of
 the gap-entry rule of the entropy context store, whose failing case came from
 a unit test run. Row L6 records a later change of the slice bank release
 rule of ``ids_mci``, whose failing case came from a proof. Neither change has
-had a separate review.
+had a separate review. Row L7 gives the cause of the stall of row L5, found
+later on a rebuilt copy of the revision that stalled.
 
 .. list-table::
    :header-rows: 1
@@ -335,7 +339,7 @@ had a separate review.
        revision, with the entries enabled in narrow pictures as well, the
        small ``test-mbp`` run (seeds 3 and 7) stopped in a damaged picture
        with every macroblock out and one partition marker missing. The
-       stall does not recur on this revision and its cause was not found.
+       stall does not recur on this revision. Its cause is given in row L7.
      - medium
      - One rule for every width in both builds: every uncovered pair and
        every pair after the last slice takes an empty entry, written while
@@ -366,6 +370,52 @@ had a separate review.
        ``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*`` and
        ``sg-cabac-slice-drop`` rows
      - run, all pass
+   * - L7
+     - The stall of row L5, rebuilt on a copy of the revision on which it was
+       seen (the windowed line stores, before the marker rule below), with
+       empty entries in narrow pictures and the first window read of a shift
+       or a refill of the motion store moved one cycle later. The small
+       ``test-mbp`` run at seeds 3 and 7 (``+pictures=48 +max_width=16
+       +mbaff=30 +reset=10``) stops in picture 10 (7x5 B, and 15x8 MBAFF P)
+       with every macroblock out and one marker short. The last slice ends
+       at the last macroblock, which waits in ``ids_mbp_out`` for room on
+       the partition streams, and a dropped slice follows. Its start
+       releases the last slice's bank, whose marker waits behind that
+       macroblock. The picture end finds the engine empty and sends the
+       marker of the dropped slice's bank with pic_last, which overwrites the
+       waiting one, so the last slice's bank is never released on the
+       ``ids_mci`` stream. With either change alone the same seeds pass.
+       Both changes only move timing, and the unit test draws its pictures
+       and its back-end ready signals from one random sequence, so each
+       change also alters every later picture.
+     - high
+     - The sequencer takes a slice start or the picture end only when no
+       marker is being sent or held in ``ids_mbp_out`` (Architecture
+       document, section 4.5). The rule came in on a later revision than the
+       one that stalled, for the same hang at another seed, and is in this
+       revision. The rebuilt copy with the rule passes seeds 3 and 7.
+       ``ids_mbp_chk`` asserts that no marker arrives while one is held
+       (``a_marker_single``). Empty entries and the motion store's window
+       reads cannot hold back a marker, so they need no change.
+     - ``test-mbp`` runs with ``+damage +hold_out`` on narrow and spilling
+       pictures of the small build and on the large build. They raise the
+       share of dropped slices and stop the back end after every marker, so
+       that bank releases meet a held marker (18, 11 and 11 times at their
+       seeds), and fail if none does. On a copy of the RTL without the rule
+       the two small build runs fail on ``a_marker_single``, as does the
+       large build's earlier damage run at seed 9, while the small build's
+       earlier runs at seeds 3, 7 and 8 pass. In their first form, which
+       still sent the macroblocks of dropped slices, the large build run
+       failed there too, and with the ``ids_mbp`` checkers also left out
+       the two small build runs stopped as the rebuilt copy did, with every
+       macroblock out and one marker short.
+     - run, all pass. Seeds 20 to 39 on spilling pictures failed at 7 seeds
+       (stops and wrong neighbour contexts) while the hold runs also sent
+       the macroblocks and neighbour requests of dropped slices, which the
+       entropy decoders never send and the entropy context store does not
+       order in a spilling picture. The hold runs now send a dropped
+       slice's start alone, the 20 seeds pass, and
+       ``test-mbp-hold-spill`` runs seeds 20 and 29
 
 5. Review of the cache banks and the gap-entry rule
 ===================================================
@@ -439,3 +489,387 @@ older than these changes, which the review of the gap-entry rule brought out.
        needs and is not built, so the small build keeps 48 tiles.
      - none, no change of function
      - not built
+
+6. Review of the banked tag stage and the weighting lanes
+=========================================================
+
+The tag banks of the reference cache (line valid, present and lock state
+banked with the tag RAMs) and the weighting lanes of ``ids_mci`` (fixed
+columns with a rotation in and out, first-list samples in per-column banks,
+prediction slots in 16 banks) were reviewed from the RTL and from the
+architecture document, sections 4.9, 6.2 and 6.7. The cases were worked
+through the RTL cycle by cycle and then run as directed simulations outside
+the repository. The tag stage was reviewed at the revision whose RTL is
+that of "Reference cache: bank the line state with the tag RAMs". The
+weighting lanes were reviewed at "ids_mci: fixed-column weighting lanes and
+banked prediction buffer" and again at "ids_mci: row ports by row parity,
+prediction blocks from the bank registers". The proofs of the verification
+document, section 9, were not run again. Their results are the ones the
+verification document gives. The findings are listed first, then the cases
+that showed no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - B1
+     - Mutant M29 of the mutant table names the line ``byte_index =
+       in_step.xbase + col;`` of ``ids_mci_wp``, which the fixed-column
+       rewrite removed. ``dv/mutants/run.sh M29`` reports it as
+       ``line-gone``. ``make mutants`` counts that as a failed row, so the
+       target fails. No row of the table now covers the weighting lanes or
+       the prediction buffer.
+     - medium
+     - M29 leaves the table because its line is gone. The reason goes into
+       the Mutants row of the verification document, section 8, as for M02,
+       M09, M14 and M21. A later draw, limited to ``ids_mci_wp``,
+       ``ids_mci_wp_lane`` and ``ids_mci_buf``, adds its replacement against
+       ``test-mci-large`` and ``test-mci-small``, and the row count in the
+       verification document follows.
+     - ``make mutants``; M37 to M40 drawn on the rewritten modules
+     - fixed: M19 and M29 left the table, four rows added
+   * - B2
+     - The architecture document, section 6.2, says that requests of one
+       kind never meet on a tag bank. The presence query port does meet. An
+       entry whose two rows clamp onto one (use1 clear, as for every beat of
+       a window above the picture) has line 2 and line 3 queries that name
+       the banks of lines 0 and 1. ``test-ref-large`` has a head entry of
+       this kind in about 91,000 cycles. ``ids_ref_tag`` still answers the
+       needed line, but only
+       because its loop assigns lines 3 down to 0, so that line 0 or line 1
+       is assigned last. In a copy with the loop running from 0 to 3, the
+       head entry reads the presence bit of another way and sends rows with
+       wrong bytes. ``test-ref-large`` fails at cycle 985 (row 0 byte 0: got
+       fb, expected b0). No checker or proof states the rule.
+     - low
+     - The query multiplexer takes the need bits of the head entry and
+       serves needed lines only. The architecture document, section 6.2,
+       says that an unneeded line's query may share a bank and is not
+       served. ``ids_ref_lock_chk`` asserts that the needed queries of the
+       head entry lie in different banks.
+     - ``a_query_apart`` of ``ids_ref_lock_chk`` in ``test-ref-large`` and
+       ``test-ref-small``, ``make formal`` (``ref_lock``)
+     - fixed, runs pass
+   * - B3
+     - The implementation document, section 5.3, still gives
+       ``ids_mci_wp`` 152,347 gates and ``ids_mci_buf`` 49,247 gates. The
+       known-issues list of the verification document, section 8, still
+       names both as modules that need a split of their RTL. Both figures
+       come from the RTL before the fixed-column lanes and the banked
+       buffer. No synthesis of the new modules is reported, and nothing says
+       that the figures are old. The layout block list still lays out
+       ``ids_mci.u_wp`` whole (``mci_wp_large``), lanes included, so the
+       split into lanes does not yet change any layout block.
+     - low
+     - ``make synth`` of ``ids_mci`` is run on the new RTL and both tables
+       are replaced. Until then, both documents say that the figures belong
+       to the previous RTL. The block list lays the lanes out apart from
+       ``ids_mci_wp``, or the implementation document says that it does
+       not yet, as it does for the tag banks of ``ids_ref_tag``.
+     - ``make synth``; the implementation document, section 5.3
+     - figures replaced; the lanes of ``ids_mci_wp`` are a block of their own
+
+The cases that were worked and showed no fault are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Case worked
+     - Severity
+     - Fix or reason for none
+     - Covered by
+     - Status
+   * - B4
+     - Four lookups of one beat on one tag bank.
+     - none
+     - None needed, because the case cannot occur. A line's bank is its two
+       low row bits and its low band bit. Rows y and y+1 (frame), or frame
+       rows 2c+p and 2c+2+p (field), differ in those row bits, and bands b
+       and b+1 differ in the band bit. Rows that clamp onto one give use1
+       clear, and the beat looks that row up once. The tag read, lookup,
+       lock and release multiplexers are all masked by the need bits. No
+       lookup is lost, served twice or served to another beat. The RTL has
+       no stall for bank conflicts. The only wait in the lookup stage is
+       the lock limit.
+     - ``test-ref-large`` and ``test-ref-small`` with the bank assertions of
+       ``ids_ref_lock_chk``
+     - run, both pass
+   * - B5
+     - Large build. A four-line beat reaches the lookup stage while one of
+       its lines holds 31 locks. In the cycle that line's release reaches
+       its bank, a fill completes in the same bank. Three 16x16 partitions
+       whose luma rows all clamp to row 0 hold that line at the limit. A
+       4x4 partition at bytes 62 to 65 of rows 0 and 1 gives the four-line
+       beat, and a held fill of a tag bank 0 line is released at offsets 0
+       to 10. At offset 3, bank 0 sees a lookup at the limit, a release and
+       a fill in one cycle.
+     - none
+     - None needed. The beat waits and leaves once the release has
+       landed. All 83 beats come out in order and match the memory model
+       byte for byte. The largest count is 31, and no lock is left at idle.
+       The lock, miss and reference checkers stay silent. The small build
+       cannot reach the limit, because its 32-entry queue mixes luma and
+       chroma entries so that at most 23 of them name one line. The large
+       ``test-ref-large`` holds a beat at the limit for 578 cycles.
+     - directed run made for this review, outside the repository
+     - run outside the repository, passes
+   * - B6
+     - The wait at the lock limit deadlocks against the fill that the miss
+       path waits for.
+     - none
+     - None needed. Allocation needs only a free miss entry. Fills complete
+       without the lookup stage. The data stage releases an entry on its
+       presence bits and output credit alone. In B5 a fill was held for
+       more than 200 cycles while the beat waited, and everything drained
+       once it was released.
+     - directed run made for this review, outside the repository
+     - run outside the repository, passes
+   * - B7
+     - A locked line is chosen for replacement, or a lock is released twice
+       or never.
+     - none
+     - None needed. A victim needs a count of zero. The lines the waiting
+       beat has allocated stay unlocked until it leaves, but only that beat
+       allocates, and each of its lines lies in its own bank. Locks are
+       taken only when the beat leaves, and releases are masked by the need
+       bits. A lock and a release of one line in one cycle cancel.
+       ``ids_ref_lock_chk`` compares every count with the entries that name
+       the line and stayed silent in every run.
+     - ``test-ref-large``, ``test-ref-small``, directed run of B5
+     - run, pass
+   * - B8
+     - A lookup and a fill of the same line in one cycle, while the beat
+       waits.
+     - none
+     - None needed. Presence is read only by the data stage. Allocation
+       clears it, and a way keeps a lock until the data stage has read its
+       fill, so an old fill never completes into a way that has been
+       allocated again. The next beat reads its tag words only in a cycle
+       with no allocation, so dropping the write forwarding of the previous
+       tag stage, which could never act, is safe. In B5 three fills
+       completed into sets that the waiting beat was looking up.
+     - directed run made for this review, outside the repository
+     - run outside the repository, passes
+   * - B9
+     - The picture start clears every valid bit while a beat waits.
+     - none
+     - None needed, because the case cannot occur. ``ids_cmd_seq`` raises
+       the picture start only after the previous picture is done.
+       ``ids_ref_chk`` asserts that the cache is idle, with no fill
+       outstanding, at every picture start.
+     - ``test-ref-large``, ``test-ref-small`` (``a_idle_at_start``)
+     - run, pass
+   * - B10
+     - Reset while the four-line beat waits at the lock limit, with a fill
+       held.
+     - none
+     - None needed. All control state of the tag banks and stages is reset
+       synchronously, and the tag RAM's contents are hidden by the cleared
+       valid bits. After the reset, a random picture of 300 partitions
+       (about 5,000 beats, three seeds) comes out correct, with the
+       checkers silent and no lock left.
+     - directed run made for this review, outside the repository, with the mid-traffic reset phase of
+       ``test-ref-large``
+     - run outside the repository, passes
+   * - B11
+     - Weighting lanes, rotation in and out for every start column, block
+       width and row parity: luma and chroma widths 4 (start bytes 0, 4, 8
+       and 12), 8 (0 and 8) and 16, in one-row and two-row (large build)
+       steps.
+     - none
+     - None needed. ``ids_mci_wp`` feeding ``ids_mci_buf`` was checked
+       against clause 8.4.2.3, with random explicit weights and offsets,
+       default weights and bi-prediction. The large build covered 52 and the
+       small build 28 placement classes, with 400 to 1,500 macroblocks a
+       run and random output ready. Every block matched at both revisions.
+       The run caught a planted copy that drops the skew of the rotation
+       out (50,654 wrong bytes) and one that picks the row port without its
+       valid.
+     - directed run made for this review, outside the repository
+     - run outside the repository, passes
+   * - B12
+     - Bi-prediction: a first-list row is written and read in the same
+       cycle.
+     - none
+     - None needed, because the case cannot occur. Stores take effect from
+       the first weighting stage and second-list reads are issued on
+       entry. The passes run list 0 luma, list 0 chroma, list 1 luma and
+       list 1 chroma, so the step before the first list 1 luma step is a
+       chroma step (rows 16 to 23). A store and the read of the same row lie
+       at least two steps apart, so the read follows the write.
+       ``ids_mci_wp_chk`` (``a_first_list_ready``) asserts the rule. The
+       directed run had about 700 list 0 chroma steps directly followed by
+       list 1 luma steps in every 400 macroblocks, all correct.
+     - directed run made for this review, outside the repository, with ``a_first_list_ready`` in
+       ``test-mci-large`` and ``test-mci-small``
+     - run, passes
+   * - B13
+     - Two row writes to the prediction buffer meet a 4x4 block read on
+       one bank.
+     - none
+     - None needed. The two row writes carry adjacent rows, so they reach
+       different quarters. From the second revision on, port p writes only
+       the quarters of parity p. The read uses the bank's other port and
+       never names the slot being written, because rows are written only
+       into the filling slot. With blocks offered from the bank registers,
+       the last block of a slot stays on offer while the freed slot is
+       written by the next macroblock, and it goes out unchanged.
+     - directed run made for this review, outside the repository, with ``test-mci-large`` and
+       ``test-mci-small``
+     - run, passes
+
+7. Review of the banked deblocking buffers and the filter and transform lanes
+=============================================================================
+
+The banked sample buffers of ``ids_dbf`` (sixteen 1R1W slot banks in two
+groups, eight top store banks, role pointers in place of the buffer copies),
+the lane modules of ``ids_mci_filt`` and the scaling lanes and 8-point
+modules of ``ids_itq_scale`` and ``ids_itq_idct8`` were reviewed from the
+architecture document (sections 6.6 and 6.7) and the RTL. Cases were worked
+through the RTL cycle by cycle and then run: every op of every pair kind
+through ``ids_dbf_op`` and ``ids_dbf_buf`` with the row reads and received
+blocks that can meet it, narrow and field-heavy MBAFF x264 streams through
+the ``ids_dbf`` unit bench with its checker bound, and the new filter and
+transform modules in lockstep against the modules they replace, on random
+inputs. No case showed a lost or corrupted sample, two requests on one bank
+port, or a lane that selects or places a sample differently from the module
+it replaces. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - D1
+     - A field-heavy MBAFF picture exceeds the ``ids_dbf`` stage budget of
+       60 cycles per macroblock, and the figures of the Architecture
+       document, section 6.6 (55.5 to 59.7 for MBAFF), do not show it. An
+       x264 MBAFF stream of 10 x 6 macroblocks with every pair coded as
+       fields takes 60.8 cycles per macroblock without stalls, and one of
+       40 x 8 macroblocks with 90 % field macroblocks 60.1 and 60.2, in the
+       large build. In a field pair the top macroblock emits no row of the
+       left pair, which is final only after the bottom one, so the bottom
+       macroblock passes 48 rows of the left pair and 8 rows above at one
+       row per cycle after its luma left edge. A probe on ``start_mb`` gives
+       70 cycles for the bottom macroblock and 53 for the top one away from
+       the first column. The small build gives 102.2 on the 10 x 6 stream,
+       within its 240. The previous flip-flop
+       buffers give the same figures (60.9, 59.9 and 60.0), so the banks
+       did not cause it, and the decoder's requirement of 150 cycles per
+       macroblock is met.
+     - low
+     - None in the RTL. The known-issues list and the
+       figure table of section 6.6 name the field-heavy case and its figure
+       against the budget. If the budget is to hold, the top macroblock of a
+       field pair can emit the field of the left pair that it finished, as
+       far as the write-back takes rows out of picture order.
+     - unit bench ``Vtb_dbf +trace`` on two x264 MBAFF streams of
+       10 x 6 and 40 x 8 macroblocks (``interlaced=1``, a scrolled
+       ``testsrc`` blended with ``testsrc2``), both RTL revisions; no
+       test of the repository measures a field-heavy picture
+     - listed as a known issue (verification document, section 8)
+   * - D2
+     - The Architecture document, section 6.6, says the left macroblock
+       leaves "once the current one has filtered its left edges" and that
+       its rows are read "while the ops use the other group". The luma
+       rows leave once the luma left edge is written, while the four chroma
+       left-edge ops still read the left group. What keeps them apart is
+       that no row is read in a cycle in which a left-edge op is in its
+       decode stage (``left_busy``), a rule the document states only for the
+       rows above. No sample is wrong; the text misstates how the banks are
+       shared.
+     - low
+     - The sentence names the rule: left rows are not read while a
+       left-edge op is in its decode stage, and the small build's second
+       line group keeps the bank outputs the same way as for the rows above.
+     - bank sweep (below), ``a_reads_apart`` and ``a_op_reads_held`` in
+       ``make test-dbf``
+     - fixed in the Architecture document, section 6.6
+
+Cases worked without a fault:
+
+* Four slices in four banks, and one read and one write address per bank.
+  Every op 0 to 55 of every combination of MBAFF, current field or frame, top
+  or bottom, left field or frame and field or frame above (17 kinds), for
+  pairs 0 to 15, run through ``ids_dbf_op`` into ``ids_dbf_buf``: the eight
+  op reads meet no bank twice. This includes the parity-grouped left edge of
+  a frame pair beside a field pair (q rows r, r + 2, r + 4, r + 6 in two
+  halves, p rows of one field macroblock in the other group), the field
+  macroblock's left edge beside a frame pair, the top edge of a field
+  macroblock taking its own parity's rows from the top store, the two extra
+  passes of a frame macroblock under a field pair and the bottom frame
+  macroblock's top edge against the pair slot. The same sweep adds every row
+  read that the emitter can issue beside that op (luma and chroma rows of
+  either left macroblock, or of the top store, with the ``left_busy`` and
+  ``top_busy`` exclusions), and each of the 24 blocks of each of the next
+  three slots beside the op's write-back where ``rx_free`` lets it in: no
+  bank meets two reads or two writes (15,232 ops, 912,384 row reads,
+  720,384 blocks let in of 1,096,704). With the left pair's top macroblock
+  moved into the current group the same sweep reports 301,568 read and
+  36,864 write meets, so it can fail.
+* Write-back of an earlier op in the cycle of a read: the RAM output is the
+  read stage, so an op writes two cycles after its read in the large build
+  and three in the small one, and a read in the cycle of a write to the same
+  word would return the old word. Between ops that share a slice the op
+  sequence keeps at least four ops, found over every pair kind with the 27
+  to 32 and 47 to 52 skips, so the later op reads two cycles after the
+  earlier op's write in the large build and five in the small one. Reads
+  and writes of different words of one bank in one cycle use the two
+  ports. Whole-slice writes carry the unfiltered lines as read
+  (``ids_dbf_line`` passes them), and chroma writes only the p0 and q0 rows,
+  so the p3 and p2 pointers of the field chroma top edge, which point to the
+  other field, are never written.
+* Role swap: pointers move only at ``start_mb``, which needs ``mb_done``,
+  that is ``ops_done`` (registered after the write-back of op 55) and the end
+  of the row passes; the next op reads two cycles after ``start_mb`` at the
+  earliest. The bottom frame macroblock reads the pair slot only after the
+  top macroblock has finished. The left rows leave after ``left_done`` (chroma)
+  or ``luma_left_done`` (luma), each registered after the write-back.
+* Rows above: they are loaded one cycle after the op start, 24 ops before
+  the first horizontal edge; the top edge waits for ``top_ready``; in a
+  one-column picture ``top_bypass`` reloads them from the word register once
+  written, before any top-edge write-back, so the load never meets a
+  write-back (the load has priority in ``ids_dbf_buf``).
+* Stream write of the next macroblocks: at most three ahead (slots up to
+  cur + 3), so the slots in use span at most seven of 16 and never alias the
+  left pair; a block waits only for a write-back in its half of its group.
+* Small build: the second line group filters data held in the bank outputs;
+  the decode-stage ``top_busy`` and ``left_busy`` keep row reads off those
+  banks until the read stage of the second group has taken the data.
+* Narrow pictures, not in the unit test's stream set: x264 MBAFF streams of
+  1 x 8 and 2 x 6 and 2 x 4 macroblocks (frame under field, field under
+  frame and pairs beside the other kind among them) and a progressive
+  1 x 4 stream match the reference model's trace with the checker bound,
+  in both builds.
+* ``ids_mci_filt``: about 300,000 random steps per build (any fraction,
+  chroma, fill, chunk, group split and row offset the sequencer can give,
+  with half-sample sums in their legal range) in lockstep with the filter
+  of the previous RTL: 3,823,366 large and 879,717 small lane outputs agree.
+  The range assertions of h1, m1, b1, s1 and j1 stay bound, now per lane,
+  with the same limits, which fit the 15-bit and 20-bit datapaths.
+* ``ids_itq_idct8``: 20,000 random blocks per build (coefficients over the
+  full 16-bit range and in small ranges, I_PCM luma and chroma, frame and
+  field scan, random output backpressure, a block started only when
+  ``coll_free`` has returned a collect buffer) in lockstep with the previous
+  module: outputs, ``out_coded``, ``coll_free`` and ``range_err`` agree in
+  every cycle (80,000 outputs per build, 0 mismatches). ``ids_itq_scale``:
+  300,000 random jobs per build (all six job kinds, QP 0 to 51, intra and
+  inter, frame and field, levels over the full range, scaling lists redrawn
+  every 2,000 jobs) in lockstep with the previous module: about 200,000
+  outputs per build, 0 mismatches, including ``range_err``. The 8x8 weight
+  of a scan lane is taken from the eight positions it can meet and the
+  normAdjust indices from the same position, as before. The range flags are
+  asserted in each lane and tied to ``range_err`` in the parent.

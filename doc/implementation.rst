@@ -129,25 +129,38 @@ separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
 unit. ``build/syn/summary.txt`` lists the source revision of each unit
-netlist. The netlists were synthesized on earlier revisions. Since then the
-RTL of four units has changed in logic and was not synthesized again:
-``ids_cavlc`` and ``ids_cabac`` (the decoding position of the Interface
-Specification, section 10.2), ``ids_mbp`` (gap entries in every picture width
-and the shared temporal scaling functions) and ``ids_mci`` (the shared
-temporal scaling functions and the bank release on the slice marker). Two
-netlists also predate changes without logic: ``ids_dbf`` was synthesized
-before its edge filter pipeline moved into the file ``ids_dbf_edge.sv``, and
-``ids_mci`` before the slice header gained the ``no_reference`` field, which
-``ids_mci`` does not use.
+netlist. ``ids_mbp``, ``ids_itq``, ``ids_ref``, ``ids_mci``, ``ids_dbf`` and
+both ``ids_top`` runs were made on revision ``39ab7b1``, the other units on
+revision ``032dc5c``, whose RTL of those units, packages, interfaces and
+common modules is that of ``39ab7b1``. The constraints of those runs are the
+port delays counted from ``clk``, which before placement time the same as
+the reference of section 5.2.
 
-The large build's ``ids_bsr`` row and both ``ids_top`` rows are older than the
-1R1W threshold of 4,096 bits (section 2) and have not been run again. They
-were measured with the stream buffer of ``ids_bsr`` and the small build's
-cache banks in flip-flops. In the small build,
-``ids_bsr`` and ``ids_ref`` were synthesized with the new threshold, and
-``ids_cmd``, ``ids_cavlc``, ``ids_cabac`` and ``ids_mbp`` were synthesized
-again with it and gave the figures listed, unchanged. No other unit holds an
-array of exactly 4,096 bits.
+The rebuilt storage and lanes of sections 4.9 to 4.11 and 6.6 of the
+Architecture document changed the five units below, large build first, then
+small build (cells, flops, macros).
+
+=========  ===========================  ===========================
+Unit       Before                       After
+=========  ===========================  ===========================
+ids_dbf    287,379 / 22,016 / 70        86,522 / 9,392 / 84
+           308,229 / 26,057 / 49        109,846 / 13,667 / 63
+ids_mci    253,785 / 26,820 / 0         196,493 / 26,834 / 0
+           160,649 / 24,070 / 0         148,562 / 24,122 / 0
+ids_ref    213,746 / 22,671 / 33        180,297 / 21,863 / 33
+           121,580 / 10,457 / 48        103,721 / 9,665 / 48
+ids_itq    171,516 / 11,181 / 4         167,745 / 11,181 / 4
+           126,098 / 10,931 / 4         121,304 / 10,931 / 4
+ids_top    1,533,141 / 163,913 / 165    1,219,542 / 146,273 / 182
+           1,687,334 / 227,604 / 95     1,092,968 / 142,666 / 160
+=========  ===========================  ===========================
+
+The "before" figures of ``ids_top`` and of the large build's ``ids_ref``
+predate the 1R1W threshold of 4,096 bits (section 2), so they also hold the
+stream buffer of ``ids_bsr`` and, in the small build, the cache banks of
+``ids_ref`` in flip-flops. ``ids_itq`` changes little in total, because its
+lanes replace logic of the same size. The gain is that each lane is laid out
+once.
 
 The large build is listed below.
 
@@ -156,18 +169,18 @@ Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS
                                       (um2)              (um2)       (ps)    (ps)    endpoints
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 ids_cmd      58,216        13,247     9,142      0       0           1612.1  0       0
-ids_bsr      71,142        10,374     9,455      0       0           1240.9  0       0
-ids_cavlc    37,383        4,436      4,710      0       0           311.4   0       0
-ids_cabac    112,815       10,642     13,329     0       0           252.7   0       0
-ids_mbp      185,827       24,743     23,747     36      9,815       666.8   0       0
-ids_itq      171,516       11,181     19,693     4       1,101       1106.0  0       0
-ids_ref      213,746       22,671     26,817     33      9,081       692.1   0       0
-ids_mci      253,785       26,820     32,024     0       0           1302.4  0       0
+ids_bsr      53,240        6,150      6,630      3       247         1251.4  0       0
+ids_cavlc    37,549        4,436      4,714      0       0           323.4   0       0
+ids_cabac    111,323       10,642     13,214     0       0           167.0   0       0
+ids_mbp      186,820       24,745     23,852     36      9,815       600.9   0       0
+ids_itq      167,745       11,181     19,384     4       1,101       1088.8  0       0
+ids_ref      180,297       21,863     23,064     33      9,081       541.7   0       0
+ids_mci      196,493       26,834     25,932     0       0           1330.2  0       0
 ids_ipr      58,576        5,620      7,219      16      4,403       1279.8  0       0
-ids_dbf      287,379       22,016     32,480     70      19,171      520.5   0       0
+ids_dbf      86,522        9,392      10,616     84      23,116      560.1   0       0
 ids_axi      75,503        12,163     10,001     6       1,651       261.7   0       0
-ids_ent_mux  7,253         0          668        0       0           1565.6  0       0
-ids_top      1,533,141     163,913    189,284    165     45,223      236.5   0       0
+ids_ent_mux  7,258         0          722        0       0           1565.0  0       0
+ids_top      1,219,542     146,273    154,489    182     49,414      190.5   0       0
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
 The small build is listed below.
@@ -178,17 +191,17 @@ Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 ids_cmd      58,862        13,247     9,223      0       0           1654.8  0       0
 ids_bsr      53,240        6,150      6,630      3       247         1251.4  0       0
-ids_cavlc    37,383        4,436      4,710      0       0           311.4   0       0
-ids_cabac    92,779        10,112     11,179     0       0           533.0   0       0
-ids_mbp      213,790       29,963     27,714     24      1,978       654.8   0       0
-ids_itq      126,098       10,931     15,038     4       1,101       1030.5  0       0
-ids_ref      121,580       10,457     14,068     48      3,956       186.4   0       0
-ids_mci      160,649       24,070     21,514     0       0           1313.2  0       0
+ids_cavlc    37,549        4,436      4,714      0       0           323.4   0       0
+ids_cabac    92,106        10,112     11,120     0       0           574.9   0       0
+ids_mbp      213,727       29,963     27,684     24      1,978       723.6   0       0
+ids_itq      121,304       10,931     14,590     4       1,101       1073.4  0       0
+ids_ref      103,721       9,665      12,154     48      3,956       264.8   0       0
+ids_mci      148,562       24,122     20,331     0       0           1321.9  0       0
 ids_ipr      71,517        8,236      9,074      12      989         1232.1  0       0
-ids_dbf      308,229       26,057     35,292     49      4,332       405.9   0       0
+ids_dbf      109,846       13,667     13,583     63      8,276       321.4   0       0
 ids_axi      75,276        12,137     9,986      6       1,651       277.6   0       0
-ids_ent_mux  7,253         0          668        0       0           1565.6  0       0
-ids_top      1,687,334     227,604    217,089    95      10,051      511.4   0       0
+ids_ent_mux  7,258         0          722        0       0           1565.0  0       0
+ids_top      1,092,968     142,666    139,809    160     18,198      264.8   0       0
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
 The small build's ``ids_ref`` holds its 8 KB cache in 48 fakeregfile_32x46
@@ -197,29 +210,31 @@ had 464,356 cells and 78,041 flip-flops. Its worst path in the unit run runs
 from the miss table (``u_miss.r1_tag``) through the fill address to the line
 presence bits of the tag stage. The fill address drives the write address pins
 of all 48 tiles, and before placement that net is a single unbuffered inverter
-with 242 fF of load and 1.55 ns of delay, which leaves 186.4 ps of slack. The
-layout flow buffers such nets during placement.
+with a large load, which leaves 264.8 ps of slack in the banked tag stage
+(186.4 ps before it). The layout flow buffers such nets during placement.
 
 4. Worst paths
 ==============
 
 No path of either build misses 3.0 ns before placement. The worst path of the
 large build's whole design is the CABAC loop, from the engine's result
-register (``u_engine.rsp_two``) through ``ids_ent_mux`` to the bit window
-registers of ``ids_bsr``, with 236.5 ps of slack. The twenty worst paths of
+register (``u_engine.rsp_bin1``) through ``ids_ent_mux`` to the bit window
+registers of ``ids_bsr``, with 190.5 ps of slack. The twenty worst paths of
 the large build all take this loop, which is the first path to watch once
 wires are placed. In the unit run of ``ids_cabac`` the same path ends at
-``bits.advance_len`` with 252.7 ps against the port budget.
+``bits.advance`` with 167.0 ps against the port budget. The netlists before
+the decoding position rule of the Interface Specification, section 10.2,
+changed ``ids_cabac_ctl`` gave 236.5 and 252.7 ps.
 
-The worst path of the small build's whole design runs from the read response
-ID of ``ids_axi`` (``u_rd.r_id``) to the write enables of the deblocking line
-store macros in ``ids_dbf``, with 511.4 ps. The small build's CABAC engine
+The worst path of the small build's whole design runs from the miss table of
+``ids_ref`` (``u_miss.r1_tag``) through the fill address to the line presence
+bits of the tag banks, with 264.8 ps, as in its unit run. The small build's CABAC engine
 decodes one bin per cycle, and its loop to the bit window is not among the
 twenty worst paths.
 
 ``ids_cavlc`` asserts ``advance`` from the state of the parser that owns the
 window and forms the element length without validity checks (architecture
-document, section 4.8). Its unit run has 311.4 ps (``bits.window[60]`` to
+document, section 4.8). Its unit run has 323.4 ps (``bits.window[63]`` to
 ``bits.advance_len[2]``, within the 600 ps port budgets on both sides), and the
 CAVLC loop from the window register back to it is not among the twenty worst
 paths of either whole design. Before this change the unit run missed its port
@@ -264,12 +279,65 @@ block whose source files have changed since its run, which it marks as stale.
 5.2 Constraints
 ---------------
 
-The layout runs use the constraints of section 1 unchanged, at every port of
-the block. The resets are timed like any other input from the floorplan on,
-so the reset false paths of ``make synth`` do not apply, and no timing
-exception remains. Each block must end with every net routed, no router DRC
-violation and no negative setup or hold slack at either corner. A failing path
-is fixed in the RTL, never by relaxing the clock or a port budget.
+The layout runs use the constraints of section 1 at every port of the block:
+the 3,000 ps clock with 50 ps of uncertainty for setup and hold, and at every
+port but ``clk`` a maximum delay of 600 ps and a minimum delay of 50 ps outside
+the block, kept apart for setup and hold. The choices below apply once the
+block is placed. Each is written with its reason in the SDC, and the hold
+margin in the flow configuration (``syn/orfs/config.mk``).
+
+The port delays count from the clock at a register of the block. A port delay
+is the time outside the block from a register of the neighbouring block, or to
+one, and the clock tree of the whole design clocks those registers together
+with the registers of this block, which see the clock only after this block's
+own tree. The SDC therefore gives each port delay the clock pin of one
+flip-flop of the block as its reference (``-reference_pin``): the first
+flip-flop by name, which keeps its name through the flow, never a RAM macro.
+Before the clock tree is built, and in every run of ``make synth``, that clock
+is ideal and arrives with the clock at ``clk``, so the constraints of section 1
+mean what they did. The pre-placement timing (``syn/sta.tcl``) of the
+synthesized ``cabac_init`` gives the same figures and the same worst paths
+with the reference as with the delays taken at ``clk``. After clock tree
+synthesis the reference moves with the block's insertion delay, at each
+corner. A block without flip-flops keeps its port delays at ``clk``, and its
+port-to-port paths do not depend on the reference. The post-route timing
+records the reference pin and the block's clock latencies in its reports.
+
+Counted from the ideal clock at ``clk``, as they were before, the port delays
+made every input that reaches a register within a few gates fail hold by about
+the insertion delay of the tree, and every register that drives an output pass
+hold by that delay too easily. In ``cabac_loop_large`` the hold repair after
+clock tree synthesis found 707 endpoints at down to -177.8 ps, among them the
+candidate registers of ``ids_cabac_ctx`` behind the cut context store reads,
+inserted 3,891 buffers (13 % of the cell area) and stopped at the flow's buffer
+limit (RSZ-0060). Those buffers would only have delayed data that the
+neighbouring block's tree delays already.
+
+The flow repairs hold after clock tree synthesis and after global routing
+with parasitics estimated from the placement and the global route, and
+detailed routing then moves hold slack by up to about a picosecond. Repaired
+to exactly zero, two registers of ``cabac_init`` that feed back to their own
+inputs through an enable mux ended at -0.08 and -0.05 ps at the fast corner
+after routing. The repair therefore aims 5 ps above zero
+(``HOLD_SLACK_MARGIN``). This margin applies to the repair only: a block
+passes at zero slack, as before. It has a cost: the 50 ps hold uncertainty
+leaves many register-to-register paths a few picoseconds above zero at the
+fast corner, and in ``cabac_coef`` the repair after clock tree synthesis found
+1,929 endpoints below the margin, all of them above zero (the worst at
++1.2 ps), and inserted 1,926 hold buffers, 7.7 % of the cell area. Whether a
+smaller margin holds after routing has not been measured.
+
+The resets are timed like any other input from the floorplan on, against the
+same reference. The reset false paths of ``make synth`` do not apply, and no
+timing exception remains. Each block must end with every net routed, no router
+DRC violation and no negative setup or hold slack at either corner. A failing
+path is fixed in the RTL, never by relaxing the clock or a port budget.
+
+The model has two limits. The reference is one register, so a register that
+the tree clocks earlier or later than it sees its port delays moved by that
+skew. And the neighbouring block's registers are assumed to be clocked with
+this block's, which only a layout of the whole design could check
+(section 5.5).
 
 5.3 Blocks
 ----------
@@ -325,19 +393,21 @@ holds logic is in one block of each build that changes it.
        ``mbp_nbr``
      - ``mbp_out``, ``mbp_direct``, ``mbp_mvpred``
    * - ``ids_itq``
-     - ``itq`` (own logic, FIFOs), ``itq_seq``, ``itq_scale``, ``itq_idct8``
-     - ``itq_buf``, ``itq_idct4``
+     - ``itq`` (own logic, FIFOs), ``itq_seq``, ``itq_scale`` (own logic),
+       ``itq_idct8`` (own logic), ``itq_lane``
+     - ``itq_buf``, ``itq_idct4``, ``itq_idct8_1d``
    * - ``ids_ref``
      - ``ref`` (own logic, ``u_win``, ``u_miss``), ``ref_tag``, ``ref_data``
      - --
    * - ``ids_mci``
-     - ``mci`` (own logic), ``mci_seq``, ``mci_filt``, ``mci_wp``
-     - ``mci_wgt``, ``mci_rows``, ``mci_buf``
+     - ``mci`` (own logic), ``mci_seq``, ``mci_filt`` (own logic),
+       ``mci_wp``
+     - ``mci_wgt``, ``mci_rows``, ``mci_filt_lane``, ``mci_buf``
    * - ``ids_ipr``
      - ``ipr`` (own logic, ``u_setup``, ``u_gather``, line store, FIFOs)
      - ``ipr_nxn``, ``ipr_mbpred``
    * - ``ids_dbf``
-     - ``dbf`` (own logic, receive RAM), ``dbf_store``, ``dbf_edge``
+     - ``dbf`` (own logic), ``dbf_store``, ``dbf_edge``
      - ``dbf_buf``, ``dbf_emit``
    * - ``ids_axi``
      - ``axi`` (own logic, ``u_rd``, ``u_wb``), ``axi_spill``
@@ -358,29 +428,54 @@ build without their write-back, write, buffer, edge and emit parts, so the path
 from the read response ID of ``ids_axi_rd`` to the write enables of the
 deblocking line store macros runs inside it.
 
-Some modules are larger than a block on their own, and no division along the
-hierarchy makes them fit. They are listed below with the gates of their own
-logic in a hierarchical Yosys synthesis to generic gates of the large build
-(``synth -noabc``), whose count differs from the ASAP7 cell count by a factor
-of about 0.8 to 1.5 from unit to unit.
+A module that its parent instantiates once per lane is laid out once, in a
+block of its own whose top is one instance (``mci_filt_lane``,
+``mci_wp_lane``, ``ref_tag_bank_large`` and ``ref_tag_bank_small``) or the
+module itself (``itq_lane_large``, ``itq_lane_small`` and ``itq_idct8_1d``),
+and its parent's block is laid out with the lanes removed. The removed lanes'
+connections become pins of the parent block, about 7,400 for
+``mci_filt_large`` and 4,200 for ``mci_filt_small``, so these two blocks are
+laid out at 6 % and 12 %, figures scaled from ``spill_path_small`` by pins and
+cells that no layout run has checked yet.
 
-=====================  ==========  =======================================
-Module                 Gates       Content
-=====================  ==========  =======================================
-``ids_dbf_buf``        229,011     deblocking pixel buffers in flip-flops
-``ids_mci_wp``         152,347     weighted prediction datapath
-``ids_ref_tag``        99,542      reference cache tags
-``ids_mci_filt``       82,485      six-tap and bilinear filters
-``ids_itq_scale``      60,859      scaling of one 4x4 block a cycle
-``ids_mci_buf``        49,247      prediction buffer
-``ids_itq_idct8``      43,743      8x8 inverse transform
-=====================  ==========  =======================================
+The modules that were larger than one block, before the rebuild of their
+storage and lanes, are listed below with the gates of their own logic in a
+hierarchical Yosys synthesis to generic gates (``read_slang
+--keep-hierarchy``, ``synth -noabc``), whose count differs from the ASAP7
+cell count by a factor of about 0.8 to 1.5 from unit to unit. A lane or bank
+module is counted once, and the last column gives its instances in the large
+and the small build. Figures marked -- were not measured.
 
-``ids_cabac_ctx`` (38,186 ASAP7 cells in the same synthesis) and the own logic
-of ``ids_mbp_mvp`` (29,184 gates) are near the limit. These blocks stay in the
-list, so ``make pnr`` fails until they are divided in the RTL or laid out on a
-machine that holds them. The blocks of the small build's ``ids_ref`` follow
-the large build's division and have not been sized.
+==========================  ==================  ==================  =========
+Module                      Before, large       After, large        Instances
+                            / small             / small
+==========================  ==================  ==================  =========
+``ids_dbf_buf``             229,011 / 229,011   22,435 / 22,435     1, 1
+``ids_mci_wp``              152,347 / 45,867    1,163 / 303         1, 1
+``ids_mci_wp_lane``         --                  1,533 / 1,533       16, 4
+``ids_mci_buf``             49,248 / 49,248     1,110 / 1,110       1, 1
+``ids_mci_filt``            82,221 / 35,751     5,472 / 3,984       1, 1
+``ids_mci_filt_lane``       --                  3,155 / 3,155       16, 4
+``ids_ref_tag``             74,630 / 35,632     9,227 / 8,731       1, 1
+``ids_ref_tag_bank``        --                  3,409 / 1,223       8, 8
+``ids_itq_scale``           60,859 / --         21,975 / 22,342     1, 1
+``ids_itq_scale_lane``      --                  2,199 / 3,879       16, 4
+``ids_itq_idct8``           43,743 / --         22,013 / 22,247     1, 1
+``ids_itq_idct8_1d``        --                  5,539 / 5,539       4, 2
+==========================  ==================  ==================  =========
+
+The sixteen sample banks of ``ids_dbf_buf`` are 1R1W wrappers of one
+``fakeregfile_128x64`` macro each, and the banks of ``ids_mci_wp`` and
+``ids_mci_buf`` and the tag RAMs of ``ids_ref_tag_bank`` (3,116 gates each in
+the large build, 778 in the small build) are wrappers below the macro
+threshold, held in flip-flops. In a flat ASAP7 synthesis of the module alone
+(``make synth-unit``, cells only, no timing) ``ids_mci_buf`` has 38,743 cells,
+the small build's ``ids_mci_wp`` 25,155, and the large build's ``ids_mci_wp``
+46,606 with its lanes and 19,534 without them, plus 1,921 for one lane.
+``ids_cabac_ctx`` (38,186 ASAP7 cells) and the own logic of ``ids_mbp_mvp``
+(29,184 gates) are the blocks nearest the limit. The before figures of
+``ids_mci_filt`` and ``ids_mci_buf`` were measured again for this table and
+differ slightly from earlier runs (82,485 and 49,247).
 
 The configuration sizes the die for 45 % utilization by standard cells. A
 block whose pins or macros need more room has its own utilization in the list.
@@ -391,17 +486,62 @@ at 12 %.
 5.4 Results
 -----------
 
-No block of the list has completed a layout run at this revision, so
-``make pnr`` does not pass yet. The summary lists each block with the figures
+No block of the list has passed a layout run with the port delays of section
+5.2 at this revision, so ``make pnr`` does not pass yet. The three lane blocks
+of ``ids_itq`` passed with the port delays counted from ``clk``, before that
+change (figures below). The summary lists each block with the figures
 of its last run and the revision it was run on, and fails on every block that
 has not run.
 
-One block, the CABAC loop block (``cabac_loop_large``), has been laid out
-to the end, on the source of revision ``3c5e7c0`` with uncommitted changes
-outside its RTL. Its ``ids_cabac_ctl`` predates the decoding position rule of
-the Interface Specification, section 10.2, so ``make pnr-summary`` reports the
-block as stale on this revision. Its figures are listed below. The reset column
-is the worst slack of the paths from ``rst_n`` at either corner, setup or hold.
+The blocks below were run with the port delays of section 5.2, one at a
+time on three cores (``make pnr PNR_BLOCKS=<block> PNR_CORES=3``), and their
+figures are those of ``make pnr-summary``. Slacks are in ps, the reset column
+is the worst slack of the paths from ``rst_n`` at either corner, setup or
+hold, "open" counts unrouted nets and "DRC" the router's violations.
+
+==============  ======  ===========  ==========  ===========  ==========  =====  ====  ===  ======
+Block           Cells   WC setup     WC hold     BC setup     BC hold     Reset  Open  DRC  Result
+==============  ======  ===========  ==========  ===========  ==========  =====  ====  ===  ======
+``cabac_init``  9,702   +1,583.6     +27.3       +2,232.2     -0.1        +36    0     0    fail
+``ent_mux``     --      --           --          --           --          --     --    --   fail
+==============  ======  ===========  ==========  ===========  ==========  =====  ====  ===  ======
+
+``cabac_init`` was run before the hold margin of section 5.2 existed, on
+revision ``08a1eb1`` with the port delays of section 5.2 not yet committed
+(the summary lists it as ``08a1eb1-dirty``). It routed with no open net and no
+DRC violation at 45.6 % utilization and fails only on two hold paths at the
+fast corner, each from a register back to its own input through its enable
+mux, at -0.08 and -0.05 ps (TNS -0.1 ps).
+Its clock tree reaches the registers after 108 to 125 ps at the slow corner
+and 63 to 76 ps at the fast corner. Timed with the port delays counted from
+``clk`` instead, the same routed netlist fails hold at 19 endpoints behind its
+inputs at the slow corner, the worst at -82.3 ps where the reference gives
++27.3 ps: the difference is the insertion delay, as section 5.2 describes.
+The block has not been laid out again with the margin.
+
+``ent_mux`` has 7,763 port bits and no register. At the configured 45 %
+utilization its die edge holds 3,384 pin positions, and pin placement stops
+(PPL-0024, a perimeter of 373 um needed for 168 um). The block list now gives
+it 8 %, and it has not been laid out again.
+
+``cabac_coef`` (12,601 cells after synthesis) was started after these, on
+revision ``75c1d67`` with the hold margin, and ``bsr_list`` and
+``cmd_regs_large`` were queued after it. None of the three had finished when
+this section was written. The other small blocks of units
+that do not change (``ipr_mbpred``, ``ipr_nxn``, ``axi_wr``, ``cabac_ctl``,
+``bsr_dma``), ``cabac_loop_large`` and every other block of the list have not
+been run with these constraints.
+
+``cabac_loop_large`` failed with the port delays counted from ``clk``, on
+revision ``08a1eb1``: the hold repair after clock tree synthesis found 707
+endpoints down to -177.8 ps and stopped at its buffer limit after 3,891 hold
+buffers (section 5.2). An earlier layout of the block routed to the end, on
+the source of revision ``3c5e7c0`` with uncommitted changes outside its RTL,
+with the same constraints file and flow configuration as ``08a1eb1`` and an
+elaborated block with the same ports. Its logs are not kept, so what let its
+hold repair finish is not known. Its ``ids_cabac_ctl`` predates the decoding
+position rule of the Interface Specification, section 10.2, so
+``make pnr-summary`` reports it as stale. Its figures were:
 
 =====================  ======  ============  ==========  ===========
 Figure                 Unit    WC            BC          Limit
@@ -419,10 +559,28 @@ The worst setup path runs from the engine's result register
 (``u_bsr.u_window.dist_q``) through about 40 logic levels. The flow's stage
 reports gave -68.8 ps after detailed placement, +3.85 ps after clock tree
 synthesis and -1.26 ps after global routing, so this path is the one to watch
-when the loop changes.
+when the loop changes. With the port delays of section 5.2 its input paths
+lose and its output paths gain about the insertion delay in setup, so these
+figures do not carry over.
 
-The ``spill_path_small`` block and the ``ids_cavlc`` unit were stopped in
-placement and global routing to free the machine.
+The three lane blocks of ``ids_itq`` (``itq_lane_large``, ``itq_lane_small``
+and ``itq_idct8_1d``) have been laid out to the end on revision ``031fc9c``,
+whose lane RTL is that of this revision, with the port delays counted from
+``clk`` that section 5.2 replaced. Their figures are listed below. They have
+not been laid out with the present constraints. The lanes have no reset.
+
+=====================  ======  ==========  ==========  ============  =====
+Figure                 Unit    itq_lane    itq_lane    itq_idct8_1d  Limit
+                               _large      _small
+=====================  ======  ==========  ==========  ============  =====
+Cells                  --      3,783       5,868       5,976         --
+Setup WNS, WC          ps      +631.1      +585.6      +897.8        0
+Setup WNS, BC          ps      +1,202.7    +1,171.7    +1,332.9      0
+Hold WNS, WC           ps      +23.2       +16.7       +22.6         0
+Hold WNS, BC           ps      +3.6        +3.6        +5.2          0
+Unrouted nets          --      0           0           0             0
+Router DRC violations  --      0           0           0             0
+=====================  ======  ==========  ==========  ============  =====
 
 5.5 What block layout leaves out
 --------------------------------
@@ -432,8 +590,9 @@ a path that leaves one block and enters another is timed only by ``make synth``,
 before placement. The ports of a removed child or a cut take the same delays,
 so a path into or out of a removed child is split into two halves, each timed
 against its port budget. The clock tree of each block starts at its own clock
-pin, so skew between blocks is not covered. No layout of the whole design
-exists.
+pin, and the port delays assume that the registers of the neighbouring block
+are clocked together with the reference register of this block (section 5.2),
+so skew between blocks is not covered. No layout of the whole design exists.
 
 6. Make targets
 ===============

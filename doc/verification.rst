@@ -277,18 +277,19 @@ Under ``--both-builds`` the row ``mbaff`` on the small build is named
 that seed, so the two runs share a log file when both run in one build
 folder.
 
-The sweep was run once on this revision, with three jobs on a machine shared
-with other work, where a run of a 176x144 stream of ten pictures took two to
-five minutes. The whole sweep of 385 runs would have taken about seven hours,
-so the rows ran in order of risk and the run was stopped at the time limit.
-The runs made are listed below. The row groups are those of
-``SWEEP_BOTH_BUILDS`` and ``SWEEP_OWN_BUILD`` in ``dv/harness/harness.mk``.
+The sweep was run in two parts, on a machine shared with other work. The
+first part ran on an earlier revision with three jobs, where a run of a
+176x144 stream of ten pictures took two to five minutes. The whole sweep of
+385 runs would have taken about seven hours, so the rows ran in order of
+risk and the run was stopped at the time limit. The row groups below are
+those of ``SWEEP_BOTH_BUILDS`` and ``SWEEP_OWN_BUILD`` in
+``dv/harness/harness.mk``.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 10 50
 
-   * - Rows, seeds, builds
+   * - Rows, seeds, builds (earlier revision)
      - Runs
      - Result
    * - the 14 MBAFF rows of the large build only, seed 2, large build and
@@ -307,19 +308,55 @@ The runs made are listed below. The row groups are those of
 
 The runs of the third group were made with the runner on a copy of the test
 list whose build column names the small build, with the same row names as
-``--both-builds`` gives. None of the 141 runs failed. The following were not
-run at these seeds: the other seven MBAFF rows of the large build only on
-the small build at seeds 3 to 6, the MBAFF rows of the large build at seeds
-3 to 6 on that build, the three MBAFF rows of the large build that have a
-small build twin (``sg-mbaff-mixed``, ``sg-listmod-temporal-mbaff``,
-``dmg-mbaff-cabac-3-large``), the direct rows (``sg-mmco3-temporal``,
-``sg-listmod-temporal``, ``sg-listmod-spatial``, ``sg-direct-poc0``,
-``sg-direct-poc0-small``, ``sg-direct-poc1``, ``bframes-spatial``,
-``bframes-temporal``, ``spill-17-cols``), the weighting rows
-(``sg-bipred-explicit-cabac``, ``sg-bipred-explicit-cavlc``, ``weightp``,
-``weightb-implicit``) and the other B rows (``bframes-cavlc``,
-``spill-queue4``, ``sg-deblock2-cabac-b`` and the 13 ``perf-*`` rows with B
-pictures).
+``--both-builds`` gives. None of the 141 runs failed.
+
+The second part ran on revision ``032dc5c`` (``git describe``), with two
+jobs, through ``dv/tests/run_top.sh --set full,later --build build/harness
+--jobs 2`` with ``--seeds`` and ``--only`` (and ``--both-builds`` for the
+first MBAFF group), one seed per call. It ran the rows that the first part
+had not reached, apart from the throughput rows. A run took 10 seconds to
+under five minutes. The harness was built at that revision, and the
+revisions after it up to this one change no RTL, checker or harness file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Rows, seeds, builds (revision ``032dc5c``)
+     - Runs
+     - Result
+   * - the direct rows (``sg-mmco3-temporal``, ``sg-listmod-temporal``,
+       ``sg-listmod-spatial``, ``sg-direct-poc0``, ``sg-direct-poc0-small``,
+       ``sg-direct-poc1``, ``bframes-spatial``, ``bframes-temporal``,
+       ``spill-17-cols``), the weighting rows
+       (``sg-bipred-explicit-cabac``, ``sg-bipred-explicit-cavlc``,
+       ``weightp``, ``weightb-implicit``) and the other B rows
+       (``bframes-cavlc``, ``spill-queue4``, ``sg-deblock2-cabac-b``), seeds
+       2 to 6, own build
+     - 80
+     - 80 passed
+   * - the other seven MBAFF rows of the large build only
+       (``mbaff-cavlc-spatial``, ``mbaff-cip``, ``mbaff-64``,
+       ``mbaff-colocated-rows``, ``mbaff-colocated-spatial``,
+       ``mbaff-dbf-parity``, ``mbaff``), seeds 3 to 6, large and small
+       build
+     - 56
+     - 56 passed
+   * - the six MBAFF rows of the large build only that ran on the small
+       build in the first part, and ``mbaff-3840``, seeds 3 to 6, large
+       build
+     - 28
+     - 28 passed
+   * - the three MBAFF rows of the large build that have a small build twin
+       (``sg-mbaff-mixed``, ``sg-listmod-temporal-mbaff``,
+       ``dmg-mbaff-cabac-3-large``), seeds 2 to 6, large build
+     - 15
+     - 15 passed
+
+None of the 179 runs failed, so no sweep row was added to the test list.
+The 13 ``perf-*`` rows with B pictures were not run at these seeds on
+either revision, and the rows of the first part were not run again on
+revision ``032dc5c``.
 
 Error responses are injected by address range: a read or write burst that
 touches the range gets SLVERR or DECERR, with zero data, and its write data is
@@ -1244,25 +1281,17 @@ Each line gives the reason.
 
    * - Item
      - Reason
-   * - Gap entries and the damaged-picture stall
-     - The empty entries that ``ids_mbp`` writes into the entropy context
-       store for pairs no slice covered, and for pairs after the last slice
-       of a picture, are written in every picture of both builds. On an
-       earlier revision, whose motion store read its window one cycle later,
-       enabling them in narrow pictures made the small ``test-mbp`` run
-       (seeds 3 and 7) stop making progress in a damaged picture, with every
-       macroblock out and one partition marker missing. The stall does not
-       recur on this revision. The ``test-mbp`` runs pass, among them three
-       aimed at damaged pictures (``+damage``, narrow and spilling pictures
-       of the small build and the large build), and so do further seeds of
-       the unit test: 200 of the small build run with ``+max_width=16
-       +mbaff=30 +reset=10`` (two fail on the vector range, see below), 150
-       of the large build with ``+max_width=20 +mbaff=40 +reset=10``, 80
-       damage seeds on narrow and 30 on spilling pictures of the small build
-       and 40 on the large build. The top-level rows of the Design Review
-       Findings, section 4, row L5, pass too. The cause was not found. The
-       Architecture document, section 4.5, gives the argument that the
-       entries cannot hold back a slice marker.
+   * - Seeds of the ``ids_mbp`` unit test
+     - The random pictures of ``test-mbp`` and the ready signals of its back
+       end come from one random sequence. A change that moves timing in
+       ``ids_mbp`` therefore changes every later picture of a run, and a
+       fixed seed does not repeat a picture across such revisions. The stall
+       met when empty entries were enabled in narrow pictures hid this way
+       (Design Review Findings, section 4, rows L5 and L7). Its cause, a
+       slice marker overwritten after a dropped slice, was fixed on a later
+       revision, and at seeds 3 and 7 it showed only with the timing of the
+       revision that stalled. The ``+hold_out`` runs of ``test-mbp`` aim at
+       that case directly and fail if they do not reach it.
    * - Vectors past 16 bits in the ``ids_mbp`` unit test
      - The random pictures of ``test-mbp`` draw motion vector differences up
        to 2048 in size and do not keep the vectors inside the standard's
@@ -1323,23 +1352,20 @@ Each line gives the reason.
        element other than an mvd pair still takes a cycle of its own, which
        dominates where blocks carry few coefficients.
    * - Timing closure
-     - ``make synth`` met 3.0 ns in every unit run and in both whole designs
-       (large build +236.5 ps, small build +511.4 ps) before placement, on
-       the revision before the 4,096-bit wrapper threshold. On this
-       revision only the small build's ``ids_ref`` and ``ids_bsr`` were
-       synthesized again (+186.4 ps and +1,251.4 ps), and neither whole
-       design was timed again. ``make pnr`` does not pass. Its block list
-       holds 81 blocks. One of them, the CABAC bit window loop block
-       (``cabac_loop_large``), was routed on an earlier revision with every
-       net routed, no DRC violation and no negative slack at either corner
-       (+82.8 ps setup at WC, +0.8 ps hold at BC), and is reported stale on
-       this one. The other 80 were not laid out. Seven
-       modules hold more own logic than one block of about 40,000 cells
-       (``ids_dbf_buf``, ``ids_mci_wp``, the large build's ``ids_ref_tag``,
-       ``ids_mci_filt``, ``ids_itq_scale``, ``ids_mci_buf`` and
-       ``ids_itq_idct8``) and need a split of their RTL (implementation
-       document, section 5). Only the CABAC arithmetic engine has been
-       routed, on an earlier revision.
+     - ``make synth`` meets 3.0 ns before placement in every unit run and in
+       both whole designs on this revision (large build +190.5 ps, small
+       build +264.8 ps, implementation document, section 3). ``make pnr``
+       does not pass. Its block list holds 88 blocks, and by the estimates of
+       the implementation document (section 5.3) every one now fits the block
+       size. With the port delays referred to a register of the block
+       (section 5.2), ``cabac_init`` routed with no open net and no DRC
+       violation but failed hold at the fast corner by 0.1 ps on two paths,
+       before the hold repair margin was added, and ``ent_mux`` stopped in
+       pin placement until the block list gave it a larger die. The three
+       lane blocks of ``ids_itq`` passed with the earlier port delays counted
+       from ``clk``. The CABAC bit window loop block (``cabac_loop_large``)
+       routed on an earlier revision and failed its hold repair with the
+       earlier port delays on this one. The other blocks were not laid out.
    * - Gate-level runs
      - ``make gls`` has not passed. Its two runs on the whole large-build
        netlist, the top-level test in Verilator and the reset from unknown
@@ -1357,19 +1383,25 @@ Each line gives the reason.
        RTL and L4 in the model. The review of section 5 (R1 to R3) did
        not read the RTL either, and R1 was fixed in both entropy decoders.
    * - Mutants
-     - ``make mutants`` runs in CI over every unit. The table holds 31 rows:
+     - ``make mutants`` runs in CI over every unit. The table holds 33 rows:
        M02, M09, M14 and M21 left it because their lines are gone
        (``ids_cabac_mb``, ``ids_dbf`` and ``ids_mbp_nbr`` were rewritten),
        and a later draw (seed ``ids-mutants-2``) added M31 to M34. M20 left
        it when ``ids_bsr`` began to pass on slices without any reference, and
        a third draw (seed ``ids-mutants-3``, one row per class) added M35 and
        M36, which ``dv/mutants/run.sh M35 M36`` ran on their own: both were
+       killed. M19 and M29 left it when ``ids_mci_filt`` and ``ids_mci_wp``
+       were rebuilt as lanes, and a fourth draw (seed ``ids-mutants-4``, two
+       rows per class, limited to the rebuilt modules of the deblocking
+       buffers, the motion compensation lanes and buffer, the reference tag
+       stage and the inverse transform lanes) added M37 to M40, which
+       ``dv/mutants/run.sh M37 M38 M39 M40`` ran on their own: all four were
        killed. The ``ids_cabac`` rows run ``test-cabac``, because the
        top-level default set run alone in each copy takes longer than the
        runner's 30-minute limit. One ``make mutants`` run on this revision
-       took 11 minutes on eight cores: every unit's unmutated test passed,
-       29 rows were killed, and M13 and M15 survived and are the two
-       waivers, each equivalent for the reason in its row.
+       took 4 minutes on eight cores: every unit's unmutated test had passed
+       in ``make test``, 31 rows were killed, and M13 and M15 survived and
+       are the two waivers, each equivalent for the reason in its row.
        ``make mutant-proofs`` proves M15 equivalent with eqy: the variables
        of the ``always_comb`` block around the mutated line are left
        unmatched, so the proof holds at every register and output of
@@ -1383,15 +1415,31 @@ Each line gives the reason.
        except ``mbaff``, ``sg-listmod-spatial`` and ``sg-direct-poc1``,
        which failed at every seed then. After the co-located prefetch fix
        every large build row except the MBAFF ones passed at all five seeds,
-       as did ``sg-direct-poc0-small`` and ``bframes-temporal``. On this
-       revision ``make test-top-sweep`` was run in part (section 3.1). The
-       MBAFF rows of the small build at all five seeds, the MBAFF rows of
-       the large build only on both builds at seed 2 and six of them on the
-       small build at seeds 3 to 6 passed, 141 runs in all. The other seven
-       of those rows on the small build at seeds 3 to 6, the large build
-       MBAFF rows on their own build at seeds 3 to 6 (and the three with a
-       small build twin at any seed), the direct, weighting and other B
-       rows and the throughput rows were not run on this revision.
+       as did ``sg-direct-poc0-small`` and ``bframes-temporal``.
+       ``make test-top-sweep`` was then run in two parts (section 3.1). The
+       first, on a revision before ``032dc5c``, passed 141 MBAFF runs. The
+       second, on revision ``032dc5c``, passed all 179 runs of the rows the
+       first had not reached: the 16 direct, weighting and other B rows at
+       seeds 2 to 6, and the remaining MBAFF rows (the seven large build
+       only rows on both builds at seeds 3 to 6, the other seven on the
+       large build at seeds 3 to 6, and the three with a small build twin at
+       seeds 2 to 6).
+       The 13 throughput rows with B pictures ran at seeds 2 to 6 on this
+       revision's RTL (the harness of ``make test`` of the CI run of section
+       11.3): 65 runs, all passed, with at most 134.5 cycles per macroblock
+       in the large build, 506.4 in the small build and 818.9 reference
+       bytes per inter macroblock. The 141 runs of the first part and the
+       179 of the second were not repeated on this revision.
+   * - Deblocking of field-heavy MBAFF pictures
+     - The large build's deblocking stage has a budget of 60 cycles per
+       macroblock, which a picture of mostly field pairs exceeds: an x264
+       MBAFF stream of 10 x 6 macroblocks coded entirely as field pairs
+       takes 60.8 cycles per macroblock without stalls, and one of 40 x 8
+       macroblocks with 90 % field macroblocks 60.1 and 60.2 (Design Review
+       Findings, row D1). The left pair of a field pair is final only after
+       the bottom macroblock, which then passes 56 rows at one row per
+       cycle. The decoder's target of 150 cycles per macroblock is not
+       affected, and no test of the suite measures such a picture.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
@@ -1407,9 +1455,12 @@ Each line gives the reason.
        pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
        for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - CI processor time
-     - One ``.ci/run`` of this revision took 235 processor-minutes
-       (section 11). On a two-core machine that is close to the two-hour
-       limit of a CI run, so the aim of about 120 is not met.
+     - One ``.ci/run`` of this revision took 186 processor-minutes, down
+       from 235 on the revision before the build changes of section 11.1
+       (section 11.3). Two cores would need about 95 minutes, inside the
+       two-hour limit of a CI run, but the aim of about 120
+       processor-minutes is not met after two attempts. Nearly all of the
+       rest is simulation of the top-level rows and of the unit tests.
    * - Coverage run
      - ``make coverage`` measures the unit tests, the default set and the 26
        rows of ``dv/coverage/top_runs.txt`` only (section 10). The other
@@ -1499,7 +1550,10 @@ The property sets, their sizes and their proof methods are listed below.
        yet released that name the line. No lock is lost, taken twice or
        left behind, and the count never wraps. A line that such an entry
        names is never chosen for replacement. The four lines of an entry lie
-       in four different tag banks.
+       in four different tag banks. Every needed line of the beat in the
+       lookup stage reaches the lookup port of its own tag bank, and no port
+       serves a line that is not needed there, so no lookup is lost, served
+       twice or served to another beat.
      - small build
      - unbounded, k-induction
    * - ``ref_lock.sby`` (``data``)
@@ -1560,9 +1614,16 @@ and never two lines of one tag bank in one cycle. The ``data`` and
 from the other side, with the tag stage pushing only while the queue has
 room. Helper properties on the four pipeline stages of ``ids_ref_tag``
 (every valid stage holds lines whose tag banks follow from its row and band
-bits) make the lock count inductive, and they are proved with it. The
-checker ``ids_ref_lock_chk`` follows every line and every entry at once in
-simulation, where the proofs follow one.
+bits) make the lock count inductive, and they are proved with it. The lock
+count is read from the bank that holds the watched line. Each tag bank has
+one lookup, one release and one fill port and no arbitration, because the
+lines of one beat, and so of one entry, never share a bank (architecture
+document, section 6.2). The port property of the ``tag`` task shows this for
+lookups, and the release assumption of the ``tag`` task is the same rule for
+releases. The checker ``ids_ref_lock_chk`` follows every line and every entry
+at once in simulation, where the proofs follow one. It also asserts that the
+lines of the beat in the lookup stage and the lines released in one cycle lie
+in different banks, and the port property for lookups.
 
 In the slice bank proofs ``ids_bsr`` writes the tables and header of slice k
 into bank k mod 2 only after ``ids_mci`` has released the bank and
@@ -1588,10 +1649,11 @@ checks both assumptions and the properties in simulation, for every marker.
 The three checkers were added to ``dv/checkers/checkers.f`` and to the unit
 tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. A copy of the RTL whose
 replacement ignores the lock failed ``a_victim_unheld`` in ``make
-test-ref-small``. With the checkers, ``make test-ref-large`` and ``make
-test-ref-small`` passed on the revision before the release rule of
-``ids_mci_wgt`` became the marker rule, and were not run after it, since that
-change touches ``ids_mci_wgt`` alone.
+test-ref-small``. A copy whose tag bank lookup port also took a line that the
+beat does not need failed ``a_lookup_served`` in the same test. With the
+checkers, ``make test-ref-large`` and ``make test-ref-small`` passed on the
+revision before the release rule of ``ids_mci_wgt`` became the marker rule,
+and again after the line state was divided into tag banks.
 
 The ``ids_mci`` unit test closes every slice with its marker, as ``ids_mbp``
 does, and lets ``ids_bsr`` write a bank as soon as ``ids_mci`` has released it,
@@ -1628,6 +1690,20 @@ depths. One run of the order check to depth 20 passed in 7 minutes 47
 seconds, too long for CI. On the lock count PDR was stopped after six minutes. With the helper
 properties, k-induction closes it in under a minute.
 
+After the line state was divided into tag banks, ``make formal JOBS=2`` was
+run with the ``ref_lock``, ``ref_miss`` and ``ref_queue`` proofs only, and
+all six of their tasks passed in 6 minutes of wall time on a loaded machine.
+The other proofs do not read the reference cache and were not run again.
+``make test-ref-large`` and ``make test-ref-small`` passed with the bank port
+assertions of ``ids_ref_lock_chk``, and every phase of both took the same
+cycles and read the same bytes as before the change. The top-level rows
+``ippp-ref3``, ``motion-edge``, ``pow2-large``, ``pow2-small``,
+``bframes-spatial``, ``perf-large-qp26`` and ``perf-small-qp26`` passed, and
+the two throughput rows gave the same cycles per macroblock and reference
+bytes per inter macroblock as before (123.6 and 730.2 in the large build,
+486.3 and 773.7 in the small build). No other top-level row was run on this
+change.
+
 Every proof except the read limit and the miss table was run against planted
 faults on copies of the RTL. The faults that were caught are listed below.
 
@@ -1651,6 +1727,9 @@ faults on copies of the RTL. The faults that were caught are listed below.
    * - ``ref_lock.sby`` (``tag``)
      - release lost when a line is locked and released in one cycle
      - ``p_lock_count``, step 9
+   * - ``ref_lock.sby`` (``tag``)
+     - bank lookup port also taken by a line that the beat does not need
+     - ``p_lookup_served``, step 6
    * - ``ref_lock.sby`` (``data``, ``order``)
      - lines released again in the cycle after the pop
      - ``p_release_pushed``, ``p_release_lines``, step 6
@@ -1677,9 +1756,11 @@ faults on copies of the RTL. The faults that were caught are listed below.
      - result taken while a marker is pending
      - ``p_marker_before``, step 7
 
-The two ``tag`` faults were caught by the same harness run as a bounded check
-of depth 12, because the k-induction base case of depth 3 is too short to
-reach them and the induction step alone leaves the task undecided.
+The three ``tag`` faults were caught by the same harness run as a bounded
+check of depth 12, because the k-induction base case of depth 3 is too short
+to reach them and the induction step alone leaves the task undecided. They
+were planted in the banked tag stage, the first two inside
+``ids_ref_tag_bank``.
 
 The earlier release rule is the fault that these proofs first found. Its
 ``damaged`` trace is this case. Slice 0 is an I slice in bank 0, and slices
@@ -1914,215 +1995,233 @@ and processor time (user and system), and the run ends with the line
 
 ``make test`` runs three groups at a time (``TEST_PARALLEL``), each with
 ``JOBS`` jobs, and prints the wall and processor seconds of each group.
-``make mutants`` runs ``JOBS`` copies at a time, each built with one job, and
-lists the same two figures per row in ``build/mutants/results.tsv``.
+``make elab`` runs the large and the small build side by side, each in a
+Yosys process of about 4 GB. ``make mutants`` runs ``JOBS`` copies at a time,
+each built with one job, and lists the same two figures per row in
+``build/mutants/results.tsv``.
+
+11.1 Processor time
+-------------------
 
 The processor time of a run is kept down as follows:
 
 * The unit tests and the coverage rows of the top level count coverage in
   ``make test`` itself, and ``make coverage`` merges their counts
   (section 10), so no test is built or run twice.
+* The harness builds compile the model's C++ at ``-O2`` (``HARNESS_OPT``),
+  and its construction and initial code (Verilator's ``OPT_SLOW``) at
+  ``-O0``. Nearly all of a top-level row's processor time is spent in the
+  model's clocked code: in a profile of row ``wide-3840`` the harness C++,
+  the memory model and Verilator's runtime took under 3 percent of the
+  samples, and in row ``spill-b-2048`` the simulation took 81.9 of the 82.4
+  seconds of the row with its x264 encode and ffmpeg decodes.
+* The unit test builds compile their construction and initial code at
+  ``-O0`` too. Their clocked code and the testbench C++ keep the level they
+  had (``OPT_FAST`` of ``-O1`` or ``-O2``).
+* ``test-mbp`` runs the runs of its large build right after that build and
+  those of its small build after the small one (``test-mbp-large`` and
+  ``test-mbp-small``), with the same seeds and arguments as before. A
+  mutated copy that a large run kills stops before the small testbench is
+  built.
+* The x264 streams and golden decodes of the top-level rows are kept in one
+  folder (``build/top-streams``) for the plain and the counting harness
+  builds, so that a stream used by rows of ``test-top-cov`` and
+  ``test-top-rest`` is made once. Seven of the 93 x264 streams were made
+  twice before.
+* ``make mutants`` does not run the unmutated tests of a unit again when
+  ``make test`` passed every one of them on the same sources. Its row
+  ``base-<unit>`` then reads ``passed in make test``, with the group named.
+  The check is that every group holding one of the unit's targets ended with
+  exit status 0 and that no file under ``rtl``, ``dv`` or ``include`` and no
+  Makefile changed after it. Otherwise the unmutated copy is built and run as
+  before.
 * The C++ compiler of every Verilator build runs through ccache. Paths below
   the repository are hashed relative to it (``CCACHE_BASEDIR``), and the
   unit test builds compile their generated code in four groups whatever
-  ``JOBS`` is, so the unmutated copies of ``make mutants`` take their objects
-  from the entries of ``make test``. A mutated copy still compiles most of
-  its generated code, because one changed line renumbers Verilator's
-  temporaries across the model.
+  ``JOBS`` is, so the mutated copies of ``make mutants`` take the objects
+  that their mutation leaves unchanged (the reference model, Verilator's
+  runtime) from the entries of ``make test``. A mutated copy still compiles
+  most of its generated code, because one changed line renumbers
+  Verilator's temporaries across the model.
 * The CABAC and intra prediction tests use the stream generator's build of
   the reference model instead of building their own.
+* ``make elab`` checks for latches with ``select -assert-none`` on the
+  latch cell types, and for combinational loops, undriven and multiply
+  driven nets with ``check -assert``. ``check`` follows loops bit by bit, so
+  a word-wide cell that feeds only some of its bits back is not counted. The
+  earlier script also ran ``scc``, which found two such word-level cycles in
+  the large build and no bit-level loop, and it read the result of ``scc``
+  and the list of latch cells through ``select -list``, which returns nothing
+  to Tcl, so neither of these two checks could fail. The new latch check was
+  shown to fail on a module with an ``always_latch`` block, and ``check
+  -assert`` on a module with a combinational loop and on one with two
+  drivers of a net. Dropping ``scc`` saved about 10 seconds in the large
+  build, where ``check`` itself takes about 150 of the 250 seconds.
 
-One run of ``.ci/run`` on a clean clone of this revision, with an empty HOME,
-on the eight-core machine passed every target. A layout run used up to five
-cores beside it for the first half hour. The wall and processor times of each
-target are listed below, in seconds.
+11.2 Measured effect
+--------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Target
-     - Wall
-     - Processor
-     - Result
-   * - ``make lint``
-     - 123
-     - 120
-     - pass
-   * - ``make test``
-     - 2,427
-     - 11,416
-     - 18 of 18 targets, 216 top-level rows
-   * - ``make elab``
-     - 514
-     - 512
-     - pass
-   * - ``make formal``
-     - 192
-     - 194
-     - 15 of 15 tasks
-   * - ``make mutants``
-     - 284
-     - 1,778
-     - 29 killed, 2 waived
-   * - ``make coverage``
-     - 46
-     - 45
-     - 98.5 % of lines, 97.4 % of branches
-   * - Whole run, with the package installation
-     - 3,596
-     - 14,078
-     - pass
-
-The whole run took 60 minutes of wall time and 235 processor-minutes (user
-and system), more than the 202 processor-minutes of the run before these
-changes, because the suite grew in the same period (twelve top-level rows,
-eight stream generator cases, the damage runs of ``test-mbp``, eight formal
-tasks and three checkers). The aim of about 120 processor-minutes, which two
-cores need to finish well inside the two-hour limit, is not met. The
-top-level group (stream generation and 216 rows) takes 7,311 processor
-seconds of ``make test``, and the longest single rows (``perf-small-qp22``
-and its kind, about 700 seconds each) set its wall time.
-
-The processor times below were measured on one shared eight-core machine
-with ``JOBS=3``, under a load average of 30 to 40 from other work, so the
-wall times of these runs say little. The "before" column is a run of the
-revision before these changes, in which ``make coverage`` built and ran its
-tests a second time. The "after" column is a run of this revision from a
-clean clone (``make lint``, ``make test``). ``make elab`` and ``make formal``
-are unchanged and were measured in the first run only. Neither run
-completed the top-level rows, ``make mutants`` or ``make coverage``, so no
-total is given here.
-
-The processor time of each target or step is listed below, in seconds (user
-and system). An "after" figure of a unit group includes the coverage
-counters, so it stands for both the "before" figure and that group's share
-of the earlier ``make coverage``.
+The figures below were measured on the shared eight-core machine under a
+load average of 22 to 35 from other work, with at most three jobs, so only
+the processor time (user and system, in seconds) is compared. Under this
+load two runs of the same binary differed by 4 percent for a run of 11
+seconds and by a third for runs of 3 to 4 seconds. Each "before" figure is
+the revision before these changes, each "after" figure this revision.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 18 18 18
 
-   * - Target or step
+   * - Step (make target)
      - Before
      - After
      - Note
-   * - ``make lint``
-     - 76
-     - 66
-     - -
-   * - Harness builds and stream generator tools
-     - 521
-     - -
-     - after: four builds, inside make test, not measured apart
-   * - ``test-unit-axi``
-     - 108
-     - 135
-     - with counters
-   * - ``test-bsr``
-     - 74
-     - 130
-     - with counters
-   * - ``test-cabac-engine``
-     - 21
-     - 45
-     - with counters
-   * - ``test-cabac-init``
-     - 20
-     - 38
-     - with counters
-   * - ``test-unit-cmd``
-     - 76
-     - 52
-     - with counters
-   * - ``test-dbf``
-     - 149
-     - 187
-     - with counters
-   * - ``test-dbf-thresh``
-     - 25
-     - 11
-     - with counters
-   * - ``test-ipr``
-     - 151
-     - 116
-     - with counters
-   * - ``test-mbp``
-     - 302
-     - 295
-     - with counters
-   * - ``test-mbp-trace-small-wide``
-     - 138
-     - 214
-     - with counters
-   * - ``test-mci-large``
-     - 76
-     - 92
-     - with counters
-   * - ``test-mci-small``
-     - 64
-     - 53
-     - with counters
-   * - ``test-ref-large``
-     - 73
-     - not measured
-     - -
-   * - ``test-ref-small``
-     - 70
-     - not measured
-     - -
-   * - ``model-check``
-     - 70
-     - not measured
-     - -
-   * - ``test-cavlc+test-itq``
-     - 329
-     - not measured
-     - -
-   * - ``test-cabac+test-cabac-small``
-     - 316
-     - not measured
-     - -
-   * - ``make elab``
-     - 474
-     - -
-     - unchanged, not run again
-   * - ``make formal``
-     - 68
-     - -
-     - unchanged, not run again
-   * - ``make coverage``
-     - 3480
-     - not measured
-     - before: an earlier revision from a clean folder, load average about 25
+   * - Harness build, large (``make harness``)
+     - 250
+     - 412
+     - ``build-jobs 2``, empty compiler cache
+   * - Harness build, small (``make harness``)
+     - 261
+     - 317
+     - after: runtime and harness objects from the large build's cache
+   * - Row ``wide-3840``, simulation only (``make test-top``)
+     - 11.5, 11.9
+     - 9.0, 8.5
+     - large build, two runs each
+   * - Row ``spill-b-2048``, simulation only (``make test-top``)
+     - 81.9
+     - 71.3
+     - small build
+   * - ``ids_mbp_tb`` build with counters, large (``make test-mbp``)
+     - 153
+     - 123
+     - one job, no compiler cache. Its first run took 1.1 and 0.7 seconds
+   * - ``make elab``, large build
+     - 257
+     - 247
+     - before: the large build alone
+   * - ``make elab``, both builds
+     - 512
+     - 480
+     - before: the CI run of section 11.3. After: both at once, 922 seconds
+       of wall time under the load above
+   * - ``make mutants``, unit ``ids_ref`` (``base-ref``, ``M10``, ``M25``,
+       ``M34``, ``M36``)
+     - 136
+     - 99
+     - one job, after ``test-ref-large`` and ``test-ref-small``. After: the
+       same jobs less the 37 seconds of ``base-ref``, not measured as a run
+   * - ``make mutants``, ``base-cmd`` (``dv/mutants/run.sh base:cmd M05 M15
+       M24``)
+     - not run
+     - 0
+     - after ``run_targets.sh`` ran ``test-unit-cmd`` (106 seconds). The
+       row read ``passed in make test``. ``M05`` and ``M24`` were killed
+       (10 seconds each), ``M15`` survived as its waiver expects (22)
+   * - ``make mutants``, ``M03``, ``M18`` and ``M27`` (``dv/mutants/run.sh
+       M03 M18 M27``)
+     - not run
+     - 153, 155, 153
+     - three at a time, empty compiler cache. Each was killed by the first
+       run of ``test-mbp-large`` and built no small testbench
 
-The unmutated and mutated copies of ``make mutants`` run the unit targets of
-the table. Four of them ran on their own (``dv/mutants/run.sh base:cmd M05
-base:bsr M04``) after the ``test-bsr`` and ``test-unit-cmd`` groups of ``make
-test``, and are compared below with the same jobs of the earlier run, in
-seconds.
+A top-level row therefore runs in 13 to 26 percent less processor time,
+and each of the four harness builds costs about 60 to 160 seconds more. The
+other unit test builds that compiled everything at ``-O1`` or ``-O2``
+(``test-unit-axi``, ``test-bsr``, ``test-cabac``, ``test-cavlc``,
+``test-unit-cmd``, ``test-dbf``, ``test-ipr``, ``test-itq``) and the two at
+``OPT_SLOW=-O1`` (``test-mci-*``, ``test-ref-*``) were changed in the same
+way as ``ids_mbp_tb`` and were not measured one by one. After the change
+``make test-unit-cmd test-ref-large test-ipr``, ``make test-mbp``, ``make
+test-unit-axi test-mci-small test-bsr`` and ``make test-cavlc test-itq
+test-dbf test-cabac`` passed with counters. ``test-cabac-small``,
+``test-mci-large`` and ``test-ref-small``, whose builds take the same flags
+as a target of their own unit that passed, were not run after it. The ``-O2`` harness builds gave the same
+cycle counts and metrics as the ``-O1`` builds in rows ``wide-3840`` and
+``spill-b-2048``, and nine rows of the default set passed on them
+(``dv/tests/run_top.sh --set default --only
+i64-cavlc,i64-cavlc-small,ippp-ref1,ippp-ref3,slices,t8x8-on,cqm-custom,motion-edge,pow2-small``).
+
+11.3 Whole run
+--------------
+
+One run of ``.ci/run`` on a clean clone of this revision, with an empty HOME,
+was made on the eight-core machine while a layout run used three cores and a
+synthesis run up to four, at a lower priority, beside it. Every target
+passed. The wall and processor times of each target are listed below, in
+seconds, with those of the last run before the changes of section 11.1,
+which a layout run also shared.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 28 12 14 12 14 20
 
-   * - Job
-     - Before
-     - After
+   * - Target
+     - Wall
+     - Processor
+     - Wall before
+     - Processor before
      - Result
-   * - ``base-cmd``
-     - 85
-     - 12
-     - passed
-   * - ``M05`` (``ids_cmd``)
-     - not run
-     - 11
-     - killed
-   * - ``base-bsr``
-     - 69
-     - 28
-     - passed
-   * - ``M04`` (``ids_bsr``)
-     - not run
-     - 61
-     - killed
+   * - ``make lint``
+     - 103
+     - 100
+     - 123
+     - 120
+     - pass
+   * - ``make test``
+     - 2,019
+     - 9,599
+     - 2,427
+     - 11,416
+     - 19 of 19 target groups, 216 top-level rows
+   * - ``make elab``
+     - 138
+     - 223
+     - 514
+     - 512
+     - pass
+   * - ``make formal``
+     - 173
+     - 176
+     - 192
+     - 194
+     - 15 of 15 tasks
+   * - ``make mutants``
+     - 234
+     - 1,009
+     - 284
+     - 1,778
+     - 31 killed, 2 waived
+   * - ``make coverage``
+     - 60
+     - 58
+     - 46
+     - 45
+     - 98.4 % of lines, 97.4 % of branches
+   * - Whole run, without the package installation
+     - 2,727
+     - 11,165
+     - 3,586
+     - 14,065
+     - pass
+
+The whole run took 46 minutes of wall time and 186 processor-minutes,
+against 60 and 235 before. The top-level group (stream generation and 216
+rows) took 5,944 processor seconds of ``make test``, against 7,311. On two
+cores the same work would take about 95 minutes, inside the two-hour limit of
+a CI run, but the aim of about 120 processor-minutes is not met. Further
+savings that were not made:
+
+* Rows of ``test-top-cov`` that add no line, branch or cover point could
+  move to the plain builds. Finding them needs the counts of each of its 75
+  rows on its own, which were not measured.
+* The top-level model runs its clocked code every cycle whatever the
+  activity, at about 8,000 cycles per second in the large build, and each
+  throughput row of the small build decodes 5,520 macroblocks at up to 600
+  cycles each.
+  Profile-guided compilation of the harness was not tried.
+* The processor time of a mutated copy comes mostly from compiling its unit
+  testbench. A mutant's test stops at its first failing command, so a row
+  that names two targets (``test-mci-*``, ``test-ref-*``) runs the second
+  only when the first does not kill it. The test column of the table was
+  not changed, and no row was run against a smaller test.

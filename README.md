@@ -72,13 +72,12 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
-of the design (`make pnr`) has its flow, block list and summary, but only the
-CABAC loop block of 81 has been routed (on an earlier revision), and seven
-modules are larger than one layout block; the
-gate-level runs of the whole netlist (`make gls`) need more memory than this
-machine has and have not run; the harness seed sweep of the B, direct,
-weighting and MBAFF rows has run in part. A release needs the first three. The
-full list is in `doc/verification.rst`, section 8.
+of the design (`make pnr`) has its flow, block list and summary, and every
+block of the list now fits the block size by its estimates, but only a few
+blocks have been routed; the gate-level runs of the whole netlist (`make gls`)
+need more memory than this machine has and have not run; CI takes 186
+processor-minutes against an aim of about 120. A release needs the layout and gate-level runs.
+The full list is in `doc/verification.rst`, section 8.
 
 ## Measured results
 
@@ -90,36 +89,37 @@ measured alone.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 150 | 135.2 / 123.6 / 103.0 | `make test-top-later` (`perf-large-qp*`) |
-| Cycles per macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 150 | 126.8 / 127.9 / 100.4 | `make test-top-later` (`perf-large-3840-qp*`) |
-| Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 113.1 (99.3 / 101.2 / 125.7) | `make test-top-later` (`perf-cavlc-qp22`) |
-| Cycles per macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 600 | 504.5 / 486.3 / 453.8 | `make test-top-later` (`perf-small-qp*`) |
-| Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 482.7 / 468.3 / 450.7 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Cycles per macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 150 | 134.4 / 122.7 / 102.0 | `make test-top-later` (`perf-large-qp*`) |
+| Cycles per macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 150 | 125.8 / 127.0 / 98.8 | `make test-top-later` (`perf-large-3840-qp*`) |
+| Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.2 (96.8 / 99.6 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
+| Cycles per macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 600 | 504.8 / 485.6 / 454.0 | `make test-top-later` (`perf-small-qp*`) |
+| Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 483.0 / 468.1 / 451.0 | `make test-top-later` (`perf-small-1920-qp*`) |
 | Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 730.3 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
 | Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 662.7 / 611.1 / 550.4 | `make test-top-later` (`perf-large-3840-qp*`) |
 | Reference bytes per inter macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 818.8 / 773.7 / 592.5 | `make test-top-later` (`perf-small-qp*`) |
-| Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 669.1 / 681.9 / 641.6 | `make test-top-later` (`perf-small-1920-qp*`) |
+| Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 669.0 / 681.9 / 641.6 | `make test-top-later` (`perf-small-1920-qp*`) |
 | Spill bytes per macroblock, small build, 640x368 / 1920x128 | none set | 1,010.1 / 924.0 | `make test-top-later` (`perf-small-*`) |
-| Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.60 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
+| Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.61 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
-| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +511.4 ps, 1,687,334 cells, 95 macros (earlier revision, before the small build's cache banks moved into macros) | `make synth` |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +236.5 ps, worst path the CABAC engine to bit window loop; 1,533,141 cells, 165 macros (earlier revision, before the 4,096-bit wrapper threshold) | `make synth` |
-| Small build `ids_ref` unit at 3.0 ns, each port given 600 ps outside the unit | no negative slack | +186.4 ps; 121,580 cells (464,356 with the cache in flip-flops), 10,457 flops, 48 macros | `make synth SYN_UNITS=ref BUILDS=small` |
-| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_ref` +186.4 ps (small), `ids_cabac` +252.7 ps (large), `ids_cavlc` +311.4 ps; only the small build's `ids_ref` and `ids_bsr` were synthesized on this revision, and `ids_cavlc`, `ids_cabac`, `ids_mbp` and `ids_mci` have changed since their runs | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,092,968 cells, 142,666 flops, 160 macros | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +190.5 ps, worst path the CABAC engine to bit window loop; 1,219,542 cells, 146,273 flops, 182 macros | `make synth` |
+| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; units whose RTL did not change were run on an earlier revision with the same RTL | `make synth` |
 | CABAC engine to bit window loop block (`cabac_loop_large`, parts of `ids_cabac`, `ids_ent_mux` and `ids_bsr`), ASAP7, 3.0 ns, routed, WC and BC | every net routed, no DRC, no negative slack | 22,944 cells; setup +82.8 ps (WC) / +1,275.8 ps (BC), hold +52.5 ps / +0.8 ps, reset paths +42 ps or more, 0 unrouted nets, 0 DRC (earlier revision, before the decoding position change in `ids_cabac_ctl`; the summary flags it as stale) | `make pnr PNR_BLOCKS=cabac_loop_large` |
-| Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each | `make gls-unit` |
+| Lane blocks of `ids_itq` (`itq_lane_large`, `itq_lane_small`, `itq_idct8_1d`), ASAP7, 3.0 ns, routed, WC and BC, port delays counted from `clk` | every net routed, no DRC, no negative slack | 3,783 / 5,868 / 5,976 cells; setup +585.6 ps or more (WC), hold +3.6 ps or more (BC), 0 unrouted nets, 0 DRC (before the port delays were referred to a register of the block) | `make pnr PNR_BLOCKS="itq_lane_large itq_lane_small itq_idct8_1d"` |
+| `cabac_init` block, ASAP7, 3.0 ns, routed, port delays referred to a register of the block | every net routed, no DRC, no negative slack | 9,702 cells; setup +1,583.6 ps (WC), hold +27.3 ps (WC) / -0.1 ps (BC, two paths), 0 unrouted nets, 0 DRC: fails on hold (run before the 5 ps hold repair margin) | `make pnr PNR_BLOCKS=cabac_init` |
+| Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision with the same RTL of those units) | `make gls-unit` |
 | CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
 
 The sets below were run on this revision by the make targets named.
 
 | Set | Result | Make target |
 |---|---|---|
-| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (80), and the top-level sets | 18 of 18 targets pass | `make test` |
+| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (80), and the top-level sets | 19 of 19 target groups pass | `make test` |
 | Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 216 passed, 0 failed, no expected failures, 51 of 51 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers) | 15 of 15 tasks pass | `make formal` |
-| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.5 % of lines and 97.4 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
-| Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 31 rows: 29 killed, 2 waived as equivalent (M13, M15, the latter proved by `make mutant-proofs`), 0 failed | `make mutants` |
+| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
+| Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, the latter proved by `make mutant-proofs`), 0 failed | `make mutants` |
 
 ## Repository
 
@@ -153,19 +153,27 @@ ffmpeg, the project-written streams and all three top-level sets. The unit
 tests, the default set and the rows of `dv/coverage/top_runs.txt` run on
 builds with coverage counters (`test-top-cov`), and the other rows on plain
 builds (`test-top-rest`). Tests listed in `dv/tests/known_issues.txt` are
-reported as expected failures. `make elab` runs the Yosys elaboration checks,
-`make formal` the SymbiYosys proofs of `dv/formal`, and `make mutants` applies
-each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the RTL and
-runs its test. `make coverage` merges the counts that `make test` left,
-running first any group without counts, and fails when a test fails, a cover
-point is missed, or a unit below 90 percent of its lines or branches is not a
-known issue. The C++ builds go through ccache (`build/ccache`).
+reported as expected failures. `make elab` runs the Yosys elaboration checks
+(latches, combinational loops, undriven and multiply driven nets) on both
+builds side by side, `make formal` the SymbiYosys proofs of `dv/formal`, and
+`make mutants` applies each deliberate test bug of `dv/mutants/mutants.tsv` to
+a copy of the RTL and runs its test. The unmutated tests of a unit run there
+again only when `make test` did not pass them on the same sources. `make
+coverage` merges the counts that `make test` left, running first any group
+without counts, and fails when a test fails, a cover point is missed, or a
+unit below 90 percent of its lines or branches is not a known issue. The C++
+builds go through ccache (`build/ccache`).
 
-One CI run of this revision on a clean clone, on eight cores, took 60 minutes
-of wall time and 235 processor-minutes: 40 minutes (190 processor-minutes)
-for `make test`, 9 for `make elab`, 5 for `make mutants` and under 4 for
-the rest. On two cores that is close to the two-hour limit of a CI run (see
-`doc/verification.rst`, sections 8 and 11).
+One CI run of this revision on a clean clone with an empty HOME, on eight
+cores beside a layout run and a synthesis run, passed every target in 46
+minutes of wall time and 186 processor-minutes (user and system, package
+installation not counted): 160 for `make test`, 17 for `make mutants` and
+under 4 for each of the others. The harness model is compiled at `-O2`, `make
+elab` runs both builds side by side, and `make mutants` does not repeat the
+unmutated tests that `make test` passed. On two cores the run would take
+about 95 minutes, inside the two-hour limit of a CI run but well above the
+aim of about 120 processor-minutes (Top-Level Verification, sections 8 and
+11).
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
 `make pnr` (layout of the blocks of `syn/blocks.txt`), `make gls` and

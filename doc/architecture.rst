@@ -351,16 +351,16 @@ available is given in the interface specification (section 10.2).
 ``ids_cavlc`` reads residual blocks in four registered stages. The parse stage
 is the only one that advances the bit window. In one cycle it reads the
 coeff_token with its trailing ones signs, or one level_prefix with its suffix
-length, or two levels when the first is at most eight bits long, or
-total_zeros with the first run_before, or up to two run_before when the first
-code is at most three bits long. It keeps only what the next length depends
-on (TotalCoeff, suffixLength and zerosLeft). suffixLength follows from
-level_prefix alone, because a level suffix never carries levelCode past the
-next prefix step, so no level value is needed to read the next element. Each
-parse cycle passes the window it read to the stages behind: the level stage
-extracts the suffix bits and forms the levelCode offset, the value stage adds
-them and saturates to 16 bits, and the placement stage collects the levels and
-runs of a block and writes the finished chunk. The next block's coeff_token is therefore read in the cycle
+length, or two levels when the first is at most eight bits long, or total_zeros
+with the first run_before, or up to two run_before when the first code is at
+most three bits long. It keeps only what the next length depends on (TotalCoeff,
+suffixLength and zerosLeft). suffixLength follows from level_prefix alone,
+because a level suffix never carries levelCode past the next prefix step, so no
+level value is needed to read the next element. Each parse cycle passes the
+window it read to the stages behind: the level stage extracts the suffix bits
+and forms the levelCode offset, the value stage adds them and saturates to 16
+bits, and the placement stage collects the levels and runs of a block and writes
+the finished chunk. The next block's coeff_token is therefore read in the cycle
 after the previous block's last run, while its levels are still in the stages
 behind.
 
@@ -384,15 +384,15 @@ in one cycle. The window leaves its register, the decoder forms the length of
 the element it reads, and the window moves by that length at the next edge.
 
 In ``ids_cavlc`` exactly one of three parsers owns the window at a time: the
-slice data loop (mb_skip_run and mb_field_decoding_flag), the macroblock
-layer, or the residual parse stage. Which one it is follows from registered
-state, so ``advance`` does not depend on the window. Each parser forms the
-length of its element without checking whether the element is legal, and the
-owner's length is selected last. An illegal or truncated element still moves
-the window by that length. Its failure is reported in the same cycle and
-closes the slice, so the window is not read again. The lookups OR the matching entries of the
-prefix-free code tables instead of chaining priorities, and leading zeros are
-counted in a tree of nibbles.
+slice data loop (mb_skip_run and mb_field_decoding_flag), the macroblock layer,
+or the residual parse stage. Which one it is follows from registered state, so
+``advance`` does not depend on the window. Each parser forms the length of its
+element without checking whether the element is legal, and the owner's length is
+selected last. An illegal or truncated element still moves the window by that
+length. Its failure is reported in the same cycle and closes the slice, so the
+window is not read again. The lookups OR the matching entries of the prefix-free
+code tables instead of chaining priorities, and leading zeros are counted in a
+tree of nibbles.
 
 ``ids_bsr`` gates the length with ``advance`` ahead of its window shift, which
 costs the CAVLC loop little because ``advance`` comes from registers. A length
@@ -574,16 +574,17 @@ is read when they are empty or their block is taken in the same cycle, so the
 buffer sends one block a cycle while ``ids_ipr`` is ready. A slot is free again
 once its last block is in the bank registers, and a row write never reaches
 the slot being read.
-=======
+
 4.11 Inverse transform datapath
 -------------------------------
 
-``ids_itq`` reads at most one residual buffer chunk per cycle in the large
-build and one every fourth cycle in the small build. The chunk passes through the scaling pipeline of ``ids_itq_scale`` and then through the
-4x4 transform (``ids_itq_idct4``), or through the 8x8 transform
-(``ids_itq_idct8``) for the chunks of an 8x8 quadrant and for I_PCM samples.
-The Intra16x16 and chroma DC values are held in ``ids_itq_scale`` and replace
-position 0 of the AC blocks that follow them.
+``ids_itq`` reads at most one residual buffer chunk per cycle in the large build
+and one every fourth cycle in the small build. The chunk passes through the
+scaling pipeline of ``ids_itq_scale`` and then through the 4x4 transform
+(``ids_itq_idct4``), or through the 8x8 transform (``ids_itq_idct8``) for the
+chunks of an 8x8 quadrant and for I_PCM samples. The Intra16x16 and chroma DC
+values are held in ``ids_itq_scale`` and replace position 0 of the AC blocks
+that follow them.
 
 The scaling pipeline has five stages. The first applies the inverse scan and
 selects each position's weight and normAdjust factor. The second and third
@@ -696,13 +697,13 @@ below against those 23. Reference fills are what remains.
        (samples), 2 per column (deblocking rows). An MBAFF pair counts as
        one column, so MBAFF pictures need half (1.5)
    * - Co-located records
-     - 0.5
-     - 128 bytes per macroblock in B pictures, bursts of several records
+     - 1.0 in B pictures
+     - one 8-beat burst per macroblock record
    * - Byte stream
      - under 0.5
      - 256-byte bursts at QP 22
    * - Reference fills
-     - about 19
+     - about 18.5 in B pictures
      - what the 8 slots leave
 
 The CABAC engine is the one loop that cannot be cut by a register. Its two-bin
@@ -725,17 +726,19 @@ the interface specification.
 6.2 Reference cache
 -------------------
 
-The cache sits in front of ``ids_mci``. It holds 64-byte lines of one picture row
-and is set-associative, 32 KB or 8 KB. The set index is formed from the picture
-row and the 64-byte column band with row bits folded in, so that a power-of-two
-pitch does not send every row of a window to one set. Every valid bit is cleared
-at the start of each picture, because the host reuses buffers. The tag stage
-computes the partition-sized window (luma (w+5)x(h+5) with a fractional vector,
-wxh without, chroma (w/2+1)x(h/2+1) on the interleaved plane), clamps it to the
-picture, looks up one window row per cycle, allocates miss entries and issues
-fills. Lines referenced by a pending request are locked until the data stage has
-read them. The data stage works in request order and delivers one row of up to 21
-bytes, or two rows of up to 13 bytes, per cycle.
+The cache sits in front of ``ids_mci``. It holds 64-byte lines of one picture
+row and is set-associative, 32 KB or 8 KB. The set index is formed from the
+picture row and the 64-byte column band with row bits folded in, so that a
+power-of-two pitch does not send every row of a window to one set. Every valid
+bit is cleared at the start of each picture, because the host reuses buffers.
+The tag stage computes the partition-sized window (luma (w+5)x(h+5) with a
+fractional vector, wxh without, chroma (w/2+1)x(h/2+1) on the interleaved
+plane), clamps it to the picture, looks up one window row per cycle, allocates
+miss entries and issues fills. A fill is one 4-beat burst per line, or one
+8-beat burst for two missing lines side by side in one row when the left one is
+128-byte aligned. Lines referenced by a pending request are locked until the
+data stage has read them. The data stage works in request order and delivers one
+row of up to 21 bytes, or two rows of up to 13 bytes, per cycle.
 
 Tags and line state are divided into eight tag banks, selected by the two low
 bits of the picture row and the low bit of the band. A bank (``ids_ref_tag_bank``)
@@ -858,12 +861,13 @@ word. Registers also hold the left pair's right column in picture rows (32 luma
 and 16 chroma rows per component) and the right column and last row of the
 current pair's top macroblock.
 
-The ``ids_dbf`` line store (``ids_dbf_store``) is one ``ids_line_store`` of
-one 2,158-bit word per macroblock column, or per pair column in MBAFF. A word holds the last eight
-luma rows and the last four rows of each chroma plane of the macroblock or
-pair, in picture order, and the deblocking parameters of the bottom block row
-of both macroblocks of the pair (the parameters of a progressive macroblock
-twice). The field flag of the pair is part of those parameters.
+The ``ids_dbf`` line store (``ids_dbf_store``) is one ``ids_line_store`` of one
+2,160-bit word per macroblock column, or per pair column in MBAFF. A word holds
+the last eight luma rows and the last four rows of each chroma plane of the
+macroblock or pair, in picture order, and the deblocking parameters of the
+bottom block row of both macroblocks of the pair (the parameters of a
+progressive macroblock twice). The field flag of the pair is part of those
+parameters.
 
 6.4 Co-located motion
 ---------------------
@@ -1260,22 +1264,23 @@ The top store of ``ids_dbf`` (``u_buf.top_mem``, eight banks of 6 x 32 bits,
 =========================
 
 The entropy decoders detect truncated slice data, illegal syntax (values out of
-range, invalid codes, ref_idx beyond the active list), a macroblock count past the
-picture, a CABAC read past the RBSP stop bit and a CABAC end_of_slice_flag before
-the byte of the stop bit. cabac_zero_words and trailing zero bytes after the stop
-bit are legal and ignored. In each error case the slice is closed and flagged, and
-``ids_mbp`` conceals its remaining macroblocks up to the next slice's first
-macroblock or the end of the picture. Macroblocks that no slice covered are
-concealed the same way. A slice whose first macroblock lies below the decoding
-position is dropped and flagged. The position is the first macroblock of the
-last slice taken or the macroblock after the last one decoded, whichever is
-later. Each entropy decoder moves it to the first macroblock of every slice it
-takes, even one that then fails there, because ``ids_mbp`` conceals from that
-address on and would drop a later slice that starts below it. The entropy decoder does not parse such a
-slice, because residual slots committed for macroblocks that ``ids_mbp`` discards
-would never be read and would fill the residual buffer. Both entropy decoders
-implement this rule. They send the slice-start record alone, and ``ids_mbp`` drops
-the slice and flags SLICE_DROP.
+range, invalid codes, ref_idx beyond the active list), a macroblock count past
+the picture, a CABAC read past the RBSP stop bit and a CABAC end_of_slice_flag
+before the byte of the stop bit. cabac_zero_words and trailing zero bytes after
+the stop bit are legal and ignored. In each error case the slice is closed and
+flagged, and ``ids_mbp`` conceals its remaining macroblocks up to the next
+slice's first macroblock or the end of the picture. Macroblocks that no slice
+covered are concealed the same way. A slice whose first macroblock lies below
+the decoding position is dropped and flagged. The position is the first
+macroblock of the last slice taken or the macroblock after the last one decoded,
+whichever is later. Each entropy decoder moves it to the first macroblock of
+every slice it takes, even one that then fails there, because ``ids_mbp``
+conceals from that address on and would drop a later slice that starts below it.
+The entropy decoder does not parse such a slice, because residual slots
+committed for macroblocks that ``ids_mbp`` discards would never be read and
+would fill the residual buffer. Both entropy decoders implement this rule. They
+send the slice-start record alone, and ``ids_mbp`` drops the slice and flags
+SLICE_DROP.
 
 A concealed macroblock is decoded as an inter macroblock with zero motion, no
 residual and the slice QP, from the nearest reference (smallest POC distance,
@@ -1293,11 +1298,11 @@ closed by an error, so it conceals the slice without flagging MB_COUNT.
 Values that leave the standard's ranges are saturated at the range limit and
 flagged. The saturation points are fixed, so the reference model and the RTL
 agree on corrupt data. They are the scaled coefficients d, the values e, f, g
-and h of the 4x4 inverse transform, every intermediate of both passes of the
-8x8 inverse transform, and f and dc of the luma and chroma DC transforms. Each
-is limited to -32768 to 32767. Stream reads past the buffer return zero and flag truncation. AXI error
-responses are counted and flagged, and decoding continues. Every loop is bounded,
-so a picture always completes.
+and h of the 4x4 inverse transform, every intermediate of both passes of the 8x8
+inverse transform, and f and dc of the luma and chroma DC transforms. Each is
+limited to -32768 to 32767. Stream reads past the buffer return zero and flag
+truncation. AXI error responses are counted and flagged, and decoding continues.
+Every loop is bounded, so a picture always completes.
 
 8. Datapath sizing
 ==================

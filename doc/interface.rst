@@ -84,6 +84,13 @@ m_axi_rready       out        1      read data ready
 irq                out        1      interrupt, level, active high
 =================  =========  =====  ==============================================
 
+Every input is sampled on the rising edge of ``clk``. No output depends
+combinationally on an input, except RREADY and BREADY, which equal ``rst_n``. From
+the first rising edge with ``rst_n`` low, PRDATA, PREADY, PSLVERR, AWVALID,
+WVALID, ARVALID and ``irq`` are zero. AWID, AWADDR, AWLEN, WDATA, WSTRB, WLAST,
+ARID, ARADDR and ARLEN are not reset and are defined only while their VALID is
+high.
+
 3. Clock and reset
 ==================
 
@@ -109,17 +116,26 @@ A write of 1 to CTRL.SOFT_RESET stops the block in the middle of a picture witho
 resetting the fabric. The sequence is listed below.
 
 1. STATUS.SOFT_RESET is set in the cycle after the write. The block issues no
-   new AR or AW from then on.
+   new AR or AW from then on. An AR or AW already presented stays valid until
+   it is accepted, as AXI requires.
 2. Every W burst whose AW was issued is completed, and every outstanding R and B
    response is accepted and discarded.
 3. When nothing is outstanding, the decoding units are held in reset for four
-   cycles. The queue is emptied (QUEUE_HEAD and QUEUE_TAIL become zero),
+   cycles.
+4. In one cycle STATUS.SOFT_RESET is cleared, IRQ_STATUS.SOFT_RESET_DONE is set,
+   the queue is emptied (QUEUE_HEAD and QUEUE_TAIL become zero) and
    STATUS.DESC_ERROR and DESC_ERROR are cleared.
-4. STATUS.SOFT_RESET is cleared and IRQ_STATUS.SOFT_RESET_DONE is set in the
-   same cycle.
+
+With no transfer outstanding, the values of step 4 hold from the tenth cycle
+after the access phase of the CTRL write.
 
 CTRL.ENABLE, QUEUE_BASE_LO, QUEUE_BASE_HI, IRQ_ENABLE, IRQ_STATUS and every
 counter keep their values. The APB port is never in reset during a soft reset.
+A QUEUE_TAIL write whose setup phase falls while STATUS.SOFT_RESET is set is
+refused (section 4.6). Error responses taken in step 2 count in ERR_COUNT5,
+except those of a parameter block or DPB table read cut short by the soft
+reset. A descriptor fetch that fails in step 2 sets IRQ_STATUS.DESC_ERROR,
+and its DESC_ERROR record is cleared in step 4.
 
 A picture counts as done only when its status record write received its B
 response in or before the cycle of the CTRL write. Every later picture is
@@ -134,11 +150,16 @@ wants decoded, starting at ring entry 0.
 4.1 APB access
 --------------
 
-The registers are 32 bits wide on word addresses. PADDR[1:0] is ignored. The
-completer inserts no wait state. PREADY is high in the access phase of every
-transfer whose setup phase was seen out of reset, and PRDATA is sampled in the
-setup phase. If an access phase is already in progress when ``rst_n`` rises,
-PREADY rises in the second cycle after reset.
+The registers are 32 bits wide on word addresses. PADDR[1:0] and PPROT are
+ignored. The completer inserts no wait state. PREADY is high in the access phase
+of every transfer whose setup phase was seen out of reset. If an access phase is
+already in progress when ``rst_n`` rises, PREADY rises in the second cycle after
+reset.
+
+A read returns the value that the register holds in the cycle of its setup
+phase. PRDATA is zero in the access phase of a write. PSLVERR is decided in the
+setup phase and driven in the access phase only. A write takes effect at the end
+of its access phase, so the register holds the new value from the next cycle.
 
 A write changes only the bytes whose PSTRB bit is set. A write with PSTRB equal to
 zero changes nothing and gets no error. Writes to read-only registers are ignored
@@ -170,13 +191,15 @@ Offset  Name           Access  Reset        Function
 0x040   ERR_COUNTc     RO, WC  0x00000000   events of error class c, at 0x040 + 4c
 ======  =============  ======  ===========  =========================================
 
-The ten error counters ERR_COUNT0 to ERR_COUNT9 occupy 0x040 to 0x064. WC marks a
-register that any write with a non-zero PSTRB clears, whatever the data.
+The ten error counters ERR_COUNT0 to ERR_COUNT9 occupy 0x040 to 0x064. Offsets
+0x02C, 0x03C and 0x068 to 0xFFC are outside the map. WC marks a register that any
+write with a non-zero PSTRB clears, whatever the data.
 
 4.3 ID and BUILD
 ----------------
 
-ID reads 0x49445301. The fields of BUILD are listed below.
+ID reads 0x49445301. BUILD reads 0x20A01000 in the large build and 0x08480801 in
+the small build. Its fields are listed below.
 
 ======  ==============  ======  ===========================================
 Bits    Field           Large   Small
@@ -203,8 +226,10 @@ Bits  Field       Function
 ====  ==========  =========================================================
 
 Clearing ENABLE stops the block before its next descriptor fetch. A picture
-already fetched is completed. A write of 1 to SOFT_RESET while STATUS.SOFT_RESET
-is set is ignored. A write that sets SOFT_RESET also writes ENABLE from bit 0.
+already fetched is completed, and so is a fetch already started, whose picture is
+then decoded. A write of 1 to SOFT_RESET is ignored when STATUS.SOFT_RESET is set
+in the write's access phase. A write that sets SOFT_RESET also writes ENABLE from
+bit 0.
 
 4.5 STATUS
 ----------
@@ -223,17 +248,20 @@ Bits   Field        Function
 =====  ===========  ==================================================================
 
 An entry is queued from the QUEUE_TAIL write that adds it until the head passes
-it. STATUS.BUSY stays set from the descriptor fetch until the picture's interrupt
-bit is set.
+it. QUEUE_FULL, QUEUE_EMPTY and COUNT change in the same cycle as QUEUE_TAIL or
+QUEUE_HEAD. STATUS.BUSY stays set from the descriptor fetch until the picture's
+interrupt bit is set, and longer while the next descriptor is fetched or waits.
+After a failed descriptor fetch it clears unless a picture is in flight.
 
 4.6 Queue registers
 -------------------
 
 QUEUE_BASE_LO bits 31 to 6 hold ring base bits 31 to 6. Bits 5 to 0 read as zero.
 QUEUE_BASE_HI bits 7 to 0 hold ring base bits 39 to 32. The ring is four
-64-byte descriptors, entry i at ring base + 64 x i. A write to either base register
-while the queue is not empty, STATUS.BUSY is set or STATUS.SOFT_RESET is set is
-ignored and sets PSLVERR.
+64-byte descriptors, entry i at ring base + 64 x i, and the base is used at every
+descriptor fetch. A write with a non-zero PSTRB to either base register while the
+queue is not empty, STATUS.BUSY is set or STATUS.SOFT_RESET is set is ignored and
+sets PSLVERR.
 
 QUEUE_TAIL bits 2 to 0 and QUEUE_HEAD bits 2 to 0 count descriptors modulo 8. The
 descriptor with count n lives in ring entry n modulo 4. The host writes a
@@ -242,16 +270,18 @@ It may add up to four entries with one write.
 
 A QUEUE_TAIL write is refused when the new occupancy, (new tail - QUEUE_HEAD)
 modulo 8, is above four or below the current occupancy, or when STATUS.SOFT_RESET
-is set. A refused write leaves QUEUE_TAIL unchanged and sets PSLVERR. Nothing else
-changes. No interrupt is raised, no counter moves and a fetch in progress goes on.
-The check is made in the setup phase of the write. The head only advances, so a
-head advance before the access phase cannot turn an accepted write into an
-overfill.
+is set. Only a write with PSTRB[0] set is checked, and one with PSTRB[0] clear
+changes nothing and gets no error. A refused write leaves QUEUE_TAIL unchanged
+and sets PSLVERR. Nothing else changes. No interrupt is raised, no counter moves
+and a fetch in progress goes on. The check is made in the setup phase of the
+write. The head only advances, so a head advance before the access phase cannot
+turn an accepted write into an overfill.
 
 QUEUE_HEAD advances by one in the cycle in which the picture's status record write
 receives its B response, the same cycle that sets IRQ_STATUS.PIC_DONE. From the
-QUEUE_TAIL write until the head passes it, a ring entry, its parameter block and
-its DPB table belong to the block and must not be changed by the host.
+QUEUE_TAIL write until the head passes it, a ring entry, its parameter block,
+its DPB table and the other regions of section 6.8 belong to the block and must
+not be changed by the host.
 
 4.7 IRQ_STATUS and IRQ_ENABLE
 -----------------------------
@@ -292,14 +322,18 @@ Bits   Field         Function
 
 Any write to DESC_ERROR with a non-zero PSTRB clears it and STATUS.DESC_ERROR,
 and the block fetches the entry at the head again. A soft reset also clears it
-and empties the queue.
+and empties the queue. DESC_ERROR, STATUS.DESC_ERROR and IRQ_STATUS.DESC_ERROR
+are set in one cycle. A clearing write whose access phase falls in that cycle
+wins, so the failure is not recorded and the entry is fetched again.
 
 4.9 Counters
 ------------
 
 Every counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by any write
-with a non-zero PSTRB. When a clear and an event fall in the same cycle, the
-counter holds the count of that cycle's events afterwards. The counters are listed
+with a non-zero PSTRB. A counter adds the events of a cycle in the next cycle. A
+clearing write sets the counter to the events of its setup phase, and the events
+of its access phase are added after it, so every event from the setup phase on
+is counted afterwards and every earlier one is cleared. The counters are listed
 below.
 
 ===========  ===========================================================================
@@ -310,6 +344,10 @@ MB_COUNT     macroblocks of every picture decoded and not rejected, added at its
 PIC_COUNT    status records written, rejected pictures included
 ERR_COUNTc   error events of class c (section 10.1), one per report of each unit
 ===========  ===========================================================================
+
+ERR_COUNT5 also counts a failed descriptor read and a status record write whose
+B response is SLVERR or DECERR, which no status record reports. Such a status
+write still completes its picture.
 
 5. Picture processing
 =====================
@@ -343,7 +381,7 @@ Bit  Name          Picture rejected when
 3    HEIGHT        HEIGHT_MBS is zero, above 256, or odd while FRAME_MBS_ONLY is zero
 4    PITCH         PITCH is below 16 x WIDTH_MBS or not a multiple of 64
 5    ALIGN         a base address breaks its alignment rule (below)
-6    SLOT          CUR_SLOT is 17 or above
+6    SLOT          CUR_SLOT, taken as a 32-bit value, is 17 or above
 7    CUR_REF       the current slot is VALID and has REF_TOP or REF_BOTTOM set
 ===  ============  ============================================================================
 
@@ -382,7 +420,7 @@ Offset  Size  Field                  Meaning
 ======  ====  =====================  ===============================================
 0x00    8     STREAM_ADDR            byte stream address, bits 39 to 0, any alignment
 0x08    4     STREAM_LEN             byte stream length in bytes
-0x0C    4     CUR_SLOT               bits 4 to 0, DPB slot of the current picture
+0x0C    4     CUR_SLOT               DPB slot of the current picture, 0 to 16
 0x10    8     PARAM_ADDR             parameter block address, bits 39 to 0
 0x18    8     DPB_ADDR               DPB table address, bits 39 to 0
 0x20    8     STATUS_ADDR            status record address, 256-byte aligned
@@ -524,7 +562,7 @@ Offset  Bits   Field          Meaning
 0x1C    11:8   MMCO_COUNT     operations stored, 0 to 12
 0x20    15:0   SLICE_COUNT    slices decoded, closed slices included, dropped ones not
 0x24    16:0   CONCEALED      concealed macroblocks
-0x28    31:0   CYCLES         cycles from start to the status write request, saturating
+0x28    31:0   CYCLES         cycles of the picture (below), saturating at 0xFFFFFFFF
 0x40    all    MMCO           12 entries of 8 bytes, entry k at 0x40 + 8k
 0xA0    all    reserved       96 bytes
 ======  =====  =============  ==========================================================
@@ -540,6 +578,10 @@ Offset  Bits   Name  Meaning
 ======  =====  ====  ===========================================================
 
 The picture fields (0x10 to 0x1C) come from the first slice header of the picture.
+CYCLES counts from the cycle after the block takes the fetched picture, which
+follows the previous picture's PIC_DONE, up to and including the cycle in which
+the status write request is accepted inside the block, a few cycles ahead of its
+AW. For a rejected picture it counts the cycles until that request is accepted.
 
 6.5 Co-located motion buffer
 ----------------------------
@@ -595,7 +637,8 @@ Frames are NV12. The luma sample (x, y) is at LUMA_BASE + PITCH x y + x. The
 chroma pair of chroma position (x, y) is at CHROMA_BASE + PITCH x y + 2x (Cb) and
 the next byte (Cr). With a height of 16 x HEIGHT_MBS lines, a luma buffer is
 PITCH x height bytes and a chroma buffer PITCH x height / 2 bytes. Every slot's
-buffers use the PITCH and size of the current parameter block.
+buffers use the PITCH and size of the current parameter block. The frame is
+written whole, and cropping is left to the host.
 
 The block writes every byte of columns 0 to 16 x WIDTH_MBS - 1 of every line of
 the current slot's buffers, each exactly once per picture. Bytes of a line beyond
@@ -632,6 +675,38 @@ a picture is not written. The region's contents have no meaning to the host and
 are not kept from one picture to the next. A picture of at most 16 columns makes
 no access to the region.
 
+6.8 Ownership and overlap
+-------------------------
+
+The memory regions of one picture are listed below. Each belongs to the block
+from the QUEUE_TAIL write that queues the picture until QUEUE_HEAD passes it.
+
+==============================  ============================================  ==========
+Region                          Bytes                                         Access
+==============================  ============================================  ==========
+ring entry                      64 at ring base + 64 x (count modulo 4)       read
+parameter block                 0x000 to 0x11F, POC cycle table entries used  read
+DPB table                       1,088 at DPB_ADDR                             read
+byte stream                     STREAM_LEN at STREAM_ADDR, widened to whole   read
+                                16-byte beats
+reference slots' buffers        luma, chroma and motion buffers               read
+current slot's buffers          luma, chroma and motion buffers               written
+status record                   256 at STATUS_ADDR                            written
+spill region (small build)      2,048 x WIDTH_MBS at SPILL_BASE               both
+==============================  ============================================  ==========
+
+A region that is written must not overlap any other region of the same picture.
+Regions that are only read may overlap, so pictures can share a parameter block
+or a DPB table. The block does not check these rules. When regions overlap,
+every access still stays inside the regions listed, but the order of the
+accesses that meet there is free and the bytes they share are undefined.
+
+No write of a picture is issued before the previous picture's status record has
+its B response, so consecutive pictures can share a spill region. The reference
+cache is cleared when each picture starts and the block keeps no other memory
+data from one picture to the next, so the host may rewrite any buffer once every
+picture that uses it has passed the head.
+
 7. Interrupt
 ============
 
@@ -653,22 +728,24 @@ listed below.
 Traffic                    Beats   Address
 =========================  ======  ===============================================
 descriptor read            4       ring base + 64 x entry
-parameter block read       1..16   PARAM_ADDR to PARAM_ADDR + 0x11F, POC table
+parameter block read       1..16   PARAM_ADDR to PARAM_ADDR + 0x11F
+POC cycle table read       1       the beat of PARAM_ADDR + 0x200 + 4 x i
 DPB table read             1..16   DPB_ADDR to DPB_ADDR + 0x43F
 byte stream read           1..16   inside STREAM_ADDR to STREAM_ADDR + STREAM_LEN
 status record write        16      STATUS_ADDR
 frame write-back           4       plane base + PITCH x y + 64 x (mb_x / 4)
-co-located motion          1..16   inside the motion buffers
+co-located motion          8       MOTION_BASE + 128 x a, one record a burst
 reference fill             4, 8    inside the luma and chroma buffers of references
 row spill (small build)    1..16   SPILL_BASE + 512 x WIDTH_MBS x store + STRIDE x c
                                    (+ 256 for the second burst of a long record)
 =========================  ======  ===============================================
 
-A byte stream read may cover bytes before STREAM_ADDR and after its end inside
-the aligned burst. The frame write-back combines the rows of four horizontally
-adjacent macroblocks into one 64-byte burst. At the right edge of a picture whose
-width is not a multiple of four macroblocks, the beats beyond the width carry a
-WSTRB of zero. Every other write beat has every WSTRB bit set.
+A byte stream read may cover bytes before STREAM_ADDR in its first 16-byte beat
+and bytes after the stream's end in its last beat. The frame write-back combines
+the rows of four horizontally adjacent macroblocks into one 64-byte burst. At the
+right edge of a picture whose width is not a multiple of four macroblocks, the
+beats beyond the width carry a WSTRB of zero. Every other write beat has every
+WSTRB bit set.
 
 Every byte of the frame is written exactly once. The order of the write-back
 bursts is free. A burst covers one picture row, so in an MBAFF frame the rows
@@ -691,10 +768,12 @@ ID           Reads                               Writes
 ===========  ==================================  ===================================
 
 The POC cycle table is part of the parameter block, and its one-beat reads use
-ID 0x00. Each read ID and each write ID outside the frame write-back range has at
-most one transaction outstanding. Frame write-back uses its eight IDs in turn, 0x08 first
-after a hardware reset and continuing across a soft reset, and has at most 16
-bursts outstanding. Responses with different IDs may return in any order.
+ID 0x00. Row spill uses ID 0x18 + store, 0x18 to 0x1B. Each read ID and each
+write ID outside the frame write-back range has at most one transaction
+outstanding. Frame write-back uses its eight IDs in turn, 0x08 first after a
+hardware reset and continuing across a soft reset, and has at most 16 bursts
+outstanding, so one of its IDs can have two. Responses with different IDs may
+return in any order.
 
 8.3 Outstanding reads
 ---------------------
@@ -713,8 +792,8 @@ Three rules keep the port free of deadlock.
 1. A read is issued only when the place for its whole response is reserved, so
    RREADY is high in every cycle out of reset.
 2. AW is issued only when the whole burst's data is buffered, and W beats follow
-   AW order without gaps inside a burst. BREADY is high in every cycle out of
-   reset.
+   AW order without gaps inside a burst. No W beat is presented before its
+   burst's AW handshake. BREADY is high in every cycle out of reset.
 3. A read of data the block wrote itself (spilled rows) is issued only after that
    write's B response.
 
@@ -772,6 +851,34 @@ listed below.
        record has its B response.
    * - Base register write while busy
      - Ignored, PSLVERR set.
+   * - Two APB writes to one register while a picture runs
+     - Each takes effect at the end of its access phase, so the later value
+       stands. The picture in flight uses only what it fetched from memory. The
+       fetch reads CTRL.ENABLE and the queue registers before each descriptor,
+       and the base registers cannot change while STATUS.BUSY is set.
+   * - CTRL.ENABLE cleared during a descriptor fetch
+     - The fetch and its picture complete. No further descriptor is fetched.
+   * - QUEUE_TAIL write during a soft reset
+     - Refused from the cycle after the CTRL write's access phase until
+       STATUS.SOFT_RESET clears. PSLVERR is set.
+   * - DESC_ERROR clear in the cycle a failure is recorded
+     - The clear wins. IRQ_STATUS.DESC_ERROR is still set, and the entry is
+       fetched again.
+   * - IRQ_ENABLE write and an IRQ_STATUS event in one cycle
+     - Both take effect, and ``irq`` follows them in the next cycle.
+   * - Hardware reset in the middle of a burst
+     - The burst is left incomplete at the port. The fabric must be reset with
+       the block.
+   * - Two writes of the block to one address
+     - None within a picture. Every frame byte, motion record and status record
+       byte is written once, and a spill slot is written again only after its
+       record has been read back (section 6.7).
+   * - Reference reads of the frame being written
+     - None. The current slot is never a reference (section 5.2), and buffers
+       that the host lets overlap follow section 6.8.
+   * - Two pictures against one spill region or buffer
+     - The next picture's writes start only after the current status record has
+       its B response (section 6.8).
 
 10. Errors and concealment
 ==========================
@@ -797,6 +904,12 @@ Class  Name         Event
 8      SLICE_DROP   slice dropped, its first macroblock below the decoding position
 9      UNSUPPORTED  field picture, slice groups or other unsupported syntax
 =====  ===========  ==========================================================
+
+NAL units other than coded slices (types 1 and 5) are skipped. A NAL unit of
+type 2 to 4 (data partitioning), a slice of a field picture and an SP or SI
+slice are flagged as UNSUPPORTED and skipped. A NAL unit whose
+forbidden_zero_bit is 1 is flagged as SYNTAX and skipped. Macroblocks that only
+skipped slices cover are concealed as section 10.2 gives.
 
 10.2 Behaviour
 --------------
@@ -825,15 +938,16 @@ bit, because encoders may pad the final code word up to that byte. Anywhere else
 it is flagged as CABAC_TERM and its macroblock is concealed.
 
 The decoding position of a picture is the first macroblock of the last slice
-taken, or the macroblock after the last one decoded, whichever is later. It
-starts at 0 and counts macroblocks, so in an MBAFF picture first_mb_in_slice
-counts twice. A slice whose first macroblock lies below the decoding position,
-or outside the picture, is dropped and flagged as SLICE_DROP. A slice that
-starts exactly at the decoding position is taken. A repeated slice is dropped
-this way once its predecessor has decoded a macroblock. A slice taken and closed
-in its first macroblock still moves the position, because its macroblocks up to
-the next slice are concealed, so a later slice that starts below it is dropped. Macroblocks that no slice covers, because a slice was lost
-or dropped, are concealed and flagged as MB_COUNT.
+taken, or the macroblock after the last one decoded, whichever is later. It starts
+at 0 and counts macroblocks, so in an MBAFF picture first_mb_in_slice counts
+twice. A slice whose first macroblock lies below the decoding position, or outside
+the picture, is dropped and flagged as SLICE_DROP. A slice that starts exactly at
+the decoding position is taken. A repeated slice is dropped this way once its
+predecessor has decoded a macroblock. A slice taken and closed in its first
+macroblock still moves the position, because its macroblocks up to the next slice
+are concealed, so a later slice that starts below it is dropped. Macroblocks that
+no slice covers, because a slice was lost or dropped, are concealed and flagged as
+MB_COUNT.
 
 A concealed macroblock copies the co-located pixels of the nearest reference
 (smallest POC distance, ties to the lower slot) with zero motion and no
@@ -846,22 +960,22 @@ SLICE_COUNT. CONCEALED counts every concealed macroblock. Each picture
 reports every class it saw in ERR_FLAGS, and ERR_COUNTc counts at least one
 event for each picture that reports class c.
 
-An intra prediction mode may read neighbouring samples that the standard marks
-as not available for intra prediction (clauses 8.3.1.2, 8.3.2.2, 8.3.3 and
-8.3.4), which only a stream that breaks the standard can do. Under constrained
-intra prediction this happens, for example, beside an MBAFF pair of one intra and
-one inter macroblock, and in a damaged slice whose first_mb_in_slice was changed,
-where the modes were chosen for other neighbours. Such a macroblock is decoded with the value 128 in place of
-every sample of a neighbouring edge that is not wholly available, and it is not
-flagged. The edges are the left column, the top row and the top-left sample of
-the block, and for Intra 16x16 and chroma of the macroblock, where each half of
-the chroma left column counts as an edge of its own. Unavailable top-right
-samples are replaced as the standard gives, by the last top sample. The 8x8
-reference filter (clause 8.3.2.2.1) leaves an unavailable edge at 128. For an
-8x8 block the top-right samples count as part of the top row, so they are 128
-as well when the top row is not available, even if the macroblock above and to
-the right is. A 4x4 block without its top row still reads available top-right
-samples.
+An intra prediction mode may read neighbouring samples that the standard marks as
+not available for intra prediction (clauses 8.3.1.2, 8.3.2.2, 8.3.3 and 8.3.4),
+which only a stream that breaks the standard can do. Under constrained intra
+prediction this happens, for example, beside an MBAFF pair of one intra and one
+inter macroblock, and in a damaged slice whose first_mb_in_slice was changed,
+where the modes were chosen for other neighbours. Such a macroblock is decoded
+with the value 128 in place of every sample of a neighbouring edge that is not
+wholly available, and it is not flagged. The edges are the left column, the top
+row and the top-left sample of the block, and for Intra 16x16 and chroma of the
+macroblock, where each half of the chroma left column counts as an edge of its
+own. Unavailable top-right samples are replaced as the standard gives, by the last
+top sample. The 8x8 reference filter (clause 8.3.2.2.1) leaves an unavailable edge
+at 128. For an 8x8 block the top-right samples count as part of the top row, so
+they are 128 as well when the top row is not available, even if the macroblock
+above and to the right is. A 4x4 block without its top row still reads available
+top-right samples.
 
 Values pushed past the standard's ranges by corrupt but legal syntax are
 saturated and flagged as RANGE. An AXI error response is counted and flagged, and

@@ -10,30 +10,30 @@
 /* ==========================================================================
  * APB registers
  * ========================================================================== */
-#define IDS_ID                    0x000u
-#define IDS_BUILD                 0x004u
-#define IDS_CTRL                  0x008u
-#define IDS_STATUS                0x00Cu
-#define IDS_QUEUE_BASE_LO         0x010u
-#define IDS_QUEUE_BASE_HI         0x014u
-#define IDS_QUEUE_TAIL            0x018u
-#define IDS_QUEUE_HEAD            0x01Cu
-#define IDS_IRQ_STATUS            0x020u
-#define IDS_IRQ_ENABLE            0x024u
-#define IDS_DESC_ERROR            0x028u
-#define IDS_BUSY_CYCLES           0x030u
-#define IDS_MB_COUNT              0x034u
-#define IDS_PIC_COUNT             0x038u
-#define IDS_ERR_COUNT(c)          (0x040u + 4u * (uint32_t)(c))
+#define IDS_ID                    0x000u  /* RO */
+#define IDS_BUILD                 0x004u  /* RO */
+#define IDS_CTRL                  0x008u  /* RW */
+#define IDS_STATUS                0x00Cu  /* RO */
+#define IDS_QUEUE_BASE_LO         0x010u  /* RW */
+#define IDS_QUEUE_BASE_HI         0x014u  /* RW */
+#define IDS_QUEUE_TAIL            0x018u  /* RW */
+#define IDS_QUEUE_HEAD            0x01Cu  /* RO */
+#define IDS_IRQ_STATUS            0x020u  /* W1C */
+#define IDS_IRQ_ENABLE            0x024u  /* RW */
+#define IDS_DESC_ERROR            0x028u  /* RO, write clears */
+#define IDS_BUSY_CYCLES           0x030u  /* RO, write clears */
+#define IDS_MB_COUNT              0x034u  /* RO, write clears */
+#define IDS_PIC_COUNT             0x038u  /* RO, write clears */
+#define IDS_ERR_COUNT(c)          (0x040u + 4u * (uint32_t)(c))  /* RO, write clears */
 
 #define IDS_ID_VALUE              0x49445301u
 
 /* BUILD */
-#define IDS_BUILD_SMALL           (1u << 0)
+#define IDS_BUILD_SMALL            (1u << 0)
 #define IDS_BUILD_MAX_WIDTH_MBS(v) (((v) >> 4) & 0x1FFu)
-#define IDS_BUILD_CACHE_KB(v)     (((v) >> 16) & 0x3Fu)
-#define IDS_BUILD_BINS(v)         (((v) >> 22) & 0x3u)
-#define IDS_BUILD_MAX_READS(v)    (((v) >> 24) & 0x3Fu)
+#define IDS_BUILD_CACHE_KB(v)      (((v) >> 16) & 0x3Fu)
+#define IDS_BUILD_BINS(v)          (((v) >> 22) & 0x3u)
+#define IDS_BUILD_MAX_READS(v)     (((v) >> 24) & 0x3Fu)
 
 /* CTRL */
 #define IDS_CTRL_ENABLE           (1u << 0)
@@ -60,10 +60,10 @@
 #define IDS_IRQ_SOFT_RESET_DONE   (1u << 3)
 
 /* DESC_ERROR */
-#define IDS_DESC_ERROR_HEAD(v)    ((v) & 0x7u)
-#define IDS_DESC_ERROR_READ       (1u << 8)
+#define IDS_DESC_ERROR_HEAD(v)      ((v) & 0x7u)
+#define IDS_DESC_ERROR_READ         (1u << 8)
 #define IDS_DESC_ERROR_STATUS_ALIGN (1u << 9)
-#define IDS_DESC_ERROR_VALID      (1u << 31)
+#define IDS_DESC_ERROR_VALID        (1u << 31)
 
 /* Error classes */
 #define IDS_ERR_TRUNC             0u
@@ -121,30 +121,30 @@ typedef struct {
 #define IDS_SIZE_HEIGHT_MBS_SHIFT 16
 
 /* SEQ word */
-#define IDS_SEQ_FRAME_MBS_ONLY    (1u << 0)
-#define IDS_SEQ_MBAFF             (1u << 1)
-#define IDS_SEQ_DIRECT_8X8_INFERENCE (1u << 2)
+#define IDS_SEQ_FRAME_MBS_ONLY                  (1u << 0)
+#define IDS_SEQ_MBAFF                           (1u << 1)
+#define IDS_SEQ_DIRECT_8X8_INFERENCE            (1u << 2)
 #define IDS_SEQ_LOG2_MAX_FRAME_NUM_MINUS4_SHIFT 4
-#define IDS_SEQ_POC_TYPE_SHIFT    8
-#define IDS_SEQ_LOG2_MAX_POC_LSB_MINUS4_SHIFT 12
-#define IDS_SEQ_DELTA_POC_ALWAYS_ZERO (1u << 16)
-#define IDS_SEQ_MAX_NUM_REF_FRAMES_SHIFT 24
+#define IDS_SEQ_POC_TYPE_SHIFT                  8
+#define IDS_SEQ_LOG2_MAX_POC_LSB_MINUS4_SHIFT   12
+#define IDS_SEQ_DELTA_POC_ALWAYS_ZERO           (1u << 16)
+#define IDS_SEQ_MAX_NUM_REF_FRAMES_SHIFT        24
 
 /* PIC word */
-#define IDS_PIC_ENTROPY_CODING_MODE   (1u << 0)
-#define IDS_PIC_BOTTOM_FIELD_POC_PRESENT (1u << 1)
-#define IDS_PIC_WEIGHTED_PRED         (1u << 2)
-#define IDS_PIC_WEIGHTED_BIPRED_SHIFT 3
+#define IDS_PIC_ENTROPY_CODING_MODE        (1u << 0)
+#define IDS_PIC_BOTTOM_FIELD_POC_PRESENT   (1u << 1)
+#define IDS_PIC_WEIGHTED_PRED              (1u << 2)
+#define IDS_PIC_WEIGHTED_BIPRED_SHIFT      3
 #define IDS_PIC_DEBLOCKING_CONTROL_PRESENT (1u << 5)
-#define IDS_PIC_CONSTRAINED_INTRA_PRED (1u << 6)
-#define IDS_PIC_REDUNDANT_PIC_CNT_PRESENT (1u << 7)
-#define IDS_PIC_TRANSFORM_8X8_MODE    (1u << 8)
-#define IDS_PIC_NUM_REF_IDX_L0_SHIFT  16
-#define IDS_PIC_NUM_REF_IDX_L1_SHIFT  24
+#define IDS_PIC_CONSTRAINED_INTRA_PRED     (1u << 6)
+#define IDS_PIC_REDUNDANT_PIC_CNT_PRESENT  (1u << 7)
+#define IDS_PIC_TRANSFORM_8X8_MODE         (1u << 8)
+#define IDS_PIC_NUM_REF_IDX_L0_SHIFT       16
+#define IDS_PIC_NUM_REF_IDX_L1_SHIFT       24
 
 /* QP word, signed fields */
-#define IDS_QP_PIC_INIT_QP_MINUS26_SHIFT 0
-#define IDS_QP_CHROMA_OFFSET_SHIFT    8
+#define IDS_QP_PIC_INIT_QP_MINUS26_SHIFT  0
+#define IDS_QP_CHROMA_OFFSET_SHIFT        8
 #define IDS_QP_SECOND_CHROMA_OFFSET_SHIFT 16
 
 /* Scaling matrix order */
@@ -198,9 +198,9 @@ typedef struct {
 #define IDS_REJECT_SLOT           (1u << 6)
 #define IDS_REJECT_CUR_REF        (1u << 7)
 
-#define IDS_PIC_INFO_FRAME_NUM(v) ((v) & 0xFFFFu)
+#define IDS_PIC_INFO_FRAME_NUM(v)   ((v) & 0xFFFFu)
 #define IDS_PIC_INFO_NAL_REF_IDC(v) (((v) >> 16) & 0x3u)
-#define IDS_PIC_INFO_IDR          (1u << 18)
+#define IDS_PIC_INFO_IDR            (1u << 18)
 
 #define IDS_MARKING_NO_OUTPUT     (1u << 0)
 #define IDS_MARKING_LONG_TERM_REF (1u << 1)

@@ -266,7 +266,10 @@ sets PSLVERR.
 QUEUE_TAIL bits 2 to 0 and QUEUE_HEAD bits 2 to 0 count descriptors modulo 8. The
 descriptor with count n lives in ring entry n modulo 4. The host writes a
 descriptor into entry QUEUE_TAIL modulo 4 and then writes QUEUE_TAIL + 1, modulo 8.
-It may add up to four entries with one write.
+It may add up to four entries with one write. The descriptor read can be issued
+from the third cycle after the write's access phase, so the ring entry and every
+region of section 6.8 that the host writes must be visible to AXI reads before
+the QUEUE_TAIL write starts.
 
 A QUEUE_TAIL write is refused when the new occupancy, (new tail - QUEUE_HEAD)
 modulo 8, is above four or below the current occupancy, or when STATUS.SOFT_RESET
@@ -507,7 +510,8 @@ Offset  Bytes  Matrix
 
 The POC cycle table at 0x200 holds 256 signed 32-bit entries. Entry i is the sum
 of offset_for_ref_frame[0] to offset_for_ref_frame[i], modulo 2 to the power 32,
-for i below NUM_REF_FRAMES_IN_POC_CYCLE. The other entries are not read.
+for i below NUM_REF_FRAMES_IN_POC_CYCLE. The other entries are not read. Bytes
+0x120 to 0x1FF are reserved and are not read.
 
 6.3 DPB table
 -------------
@@ -563,6 +567,7 @@ Offset  Bits   Field          Meaning
 0x20    15:0   SLICE_COUNT    slices decoded, closed slices included, dropped ones not
 0x24    16:0   CONCEALED      concealed macroblocks
 0x28    31:0   CYCLES         cycles of the picture (below), saturating at 0xFFFFFFFF
+0x2C    all    reserved       20 bytes
 0x40    all    MMCO           12 entries of 8 bytes, entry k at 0x40 + 8k
 0xA0    all    reserved       96 bytes
 ======  =====  =============  ==========================================================

@@ -98,10 +98,11 @@ high.
 ------------------
 
 ``rst_n`` is sampled on the rising edge of ``clk``. It resets the whole block and
-is the AXI interface reset (ARESETn), so the fabric must be reset with it.
-Outstanding AXI transactions are abandoned. From the first rising edge with
-``rst_n`` low until reset ends no port accepts a transfer. PREADY, RREADY and
-BREADY are low, no VALID is driven and ``irq`` is low.
+is the AXI interface reset (ARESETn), so the fabric must be reset with it. A
+single rising edge with ``rst_n`` low resets the block. Outstanding AXI
+transactions are abandoned. From the first rising edge with ``rst_n`` low until
+reset ends no port accepts a transfer. PREADY, RREADY and BREADY are low, no VALID
+is driven and ``irq`` is low.
 
 After the hardware reset every register holds its reset value, the queue is empty
 (QUEUE_HEAD and QUEUE_TAIL are zero) and decoding is disabled. An APB transfer

@@ -361,8 +361,7 @@ module ids_cmd_fetch
       check_reason[RJ_HEIGHT] = (params.height_mbs == '0) ||
           (params.height_mbs > (MB_Y_W + 1)'(max_height_mbs(SMALL))) ||
           (!params.frame_mbs_only && params.height_mbs[0]);
-      check_reason[RJ_PITCH] = ((MB_X_W + 5)'(params.pitch) < width_bytes) ||
-          (params.pitch[5:0] != '0);
+      check_reason[RJ_PITCH] = (params.pitch < PITCH_W'(width_bytes)) || (params.pitch[5:0] != '0);
       if (SMALL && (params.spill_base[11:0] != '0)) check_reason[RJ_ALIGN] = 1'b1;
     end
     if (!dpb_error) begin

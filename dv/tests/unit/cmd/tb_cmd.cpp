@@ -970,6 +970,41 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 4; i++) finish_one();
 
   // ==========================================================================
+  // PITCH against 16 x WIDTH_MBS over all 16 bits
+  // ==========================================================================
+  // Pitches of 8192 and above whose low 13 bits fall below the line width
+  // are legal. WIDTH_MBS 511 gives the widest line the field can hold, so
+  // PITCH is still checked when WIDTH rejects the picture.
+  {
+    const uint32_t max_w = small ? 128 : 256;
+    struct PitchCase {
+      uint32_t width, pitch, reason;
+    };
+    const PitchCase cases[] = {
+        {max_w, 8192, 0},
+        {max_w, 8256, 0},
+        {5, 8256, 0},
+        {max_w, 0xFFC0, 0},
+        {max_w, 16 * max_w, 0},
+        {max_w, 16 * max_w - 64, 1u << 4},
+        {max_w, 8192 + 32, 1u << 4},
+        {511, 8192, 1u << 2},
+        {511, 8128, (1u << 2) | (1u << 4)},
+    };
+    for (const PitchCase& pc : cases) {
+      Setup s = make_setup(rng, small, area, tag++);
+      area += 0x1000'0000ULL;
+      s.width = pc.width;
+      s.pitch = pc.pitch;
+      queue_one(s);
+      CHECK(queued.back().reason == pc.reason, "pitch %u, width %u: model reason 0x%x, case 0x%x",
+            pc.pitch, pc.width, queued.back().reason, pc.reason);
+      b.wr32(REG_TAIL, tail);
+      finish_one();
+    }
+  }
+
+  // ==========================================================================
   // Descriptor fetch failures
   // ==========================================================================
   {
@@ -1042,6 +1077,46 @@ int main(int argc, char** argv) {
   CHECK(b.rd32(REG_BUSY) > 1000, "BUSY_CYCLES too small");
   b.wr32(REG_PICS, 0);
   CHECK(b.rd32(REG_PICS) == 0, "PIC_COUNT not cleared");
+
+  // ==========================================================================
+  // Descriptor failure in the prefetch behind a picture in flight
+  // ==========================================================================
+  // DESC_ERROR.HEAD names the failed entry, one past QUEUE_HEAD, and the
+  // clear fetches that entry again while the picture in flight completes.
+  {
+    pics_done = 0;
+    queue_one(make_setup(rng, small, area, tag++));
+    area += 0x1000'0000ULL;
+    uint64_t entry = ring + 64 * (tail % 4);
+    uint32_t failed = tail;
+    b.mem.error_lines.insert(entry);
+    queue_one(make_setup(rng, small, area, tag++));
+    area += 0x1000'0000ULL;
+    int entry_reads = 0;
+    for (uint64_t a : b.rd.log) entry_reads -= a == entry;
+    b.wr32(REG_TAIL, tail);
+    uint64_t limit = now + 5000;
+    while (!t->irq && now < limit) b.cycle();
+    CHECK(t->active, "picture not in flight at the prefetch failure");
+    uint32_t derr = b.rd32(REG_DESC_ERROR);
+    CHECK(derr == (0x80000000u | 0x100u | failed), "prefetch DESC_ERROR 0x%08x, HEAD %u expected",
+          derr, failed);
+    CHECK(b.rd32(REG_HEAD) == head, "QUEUE_HEAD %u at the prefetch failure, expected %u",
+          b.rd32(REG_HEAD), head);
+    CHECK(b.rd32(REG_IRQ_STATUS) == IRQ_DESC, "IRQ_STATUS at the prefetch failure");
+    b.mem.error_lines.erase(entry);
+    b.wr32(REG_IRQ_STATUS, IRQ_DESC);
+    b.wr32(REG_DESC_ERROR, 0);
+    CHECK(t->active, "picture completed before the DESC_ERROR clear");
+    finish_one();
+    finish_one();
+    for (uint64_t a : b.rd.log) entry_reads += a == entry;
+    CHECK(entry_reads == 2, "failed entry read %d times, expected 2", entry_reads);
+    CHECK(b.rd32(REG_PICS) == 2, "PIC_COUNT %u after the prefetch failure", b.rd32(REG_PICS));
+    uint32_t axi = b.rd32(REG_ERR0 + 4 * ERR_AXI);
+    CHECK(axi == b.err_counts[ERR_AXI] + 4, "ERR_COUNT5 %u after the prefetch failure, expected %llu",
+          axi, (unsigned long long)(b.err_counts[ERR_AXI] + 4));
+  }
 
   // ==========================================================================
   // Soft reset at several points of a picture

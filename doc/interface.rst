@@ -138,12 +138,14 @@ except those of a parameter block or DPB table read cut short by the soft
 reset. A descriptor fetch that fails in step 2 sets IRQ_STATUS.DESC_ERROR,
 and its DESC_ERROR record is cleared in step 4.
 
-A picture counts as done only when its status record write received its B
-response in or before the cycle of the CTRL write. Every later picture is
-abandoned. It gets no PIC_DONE interrupt and the head does not pass it. Its frame
-buffer, motion buffer and status record may have been written in part or in full,
-because accepted bursts are completed. The host rewrites the descriptors it still
-wants decoded, starting at ring entry 0.
+A picture counts as done only when the B handshake of its status record write
+falls in or before the setup phase of the CTRL write. It sets PIC_DONE and counts
+in PIC_COUNT like any other picture. A B response whose handshake falls in the
+access phase of the CTRL write or later is taken and dropped. Its picture and
+every later one are abandoned. An abandoned picture gets no PIC_DONE interrupt and
+the head does not pass it. Its frame buffer, motion buffer and status record may
+have been written in part or in full, because accepted bursts are completed. The
+host rewrites the descriptors it still wants decoded, starting at ring entry 0.
 
 4. Registers
 ============
@@ -281,8 +283,11 @@ and a fetch in progress goes on. The check is made in the setup phase of the
 write. The head only advances, so a head advance before the access phase cannot
 turn an accepted write into an overfill.
 
-QUEUE_HEAD advances by one in the cycle in which the picture's status record write
-receives its B response, the same cycle that sets IRQ_STATUS.PIC_DONE. From the
+QUEUE_HEAD advances by one when the picture's status record write receives its
+B response, together with IRQ_STATUS.PIC_DONE. With the B handshake (BVALID and
+BREADY high) in cycle P, QUEUE_HEAD and IRQ_STATUS hold their new values from
+cycle P+2, so an APB read whose setup phase falls in P+2 returns both. ``irq``
+and the counters follow in P+3 (sections 4.7 and 4.9). From the
 QUEUE_TAIL write until the head passes it, a ring entry, its parameter block,
 its DPB table and the other regions of section 6.8 belong to the block and must
 not be changed by the host.
@@ -313,7 +318,7 @@ A descriptor fetch fails when the descriptor read returns an error response or
 the descriptor's status address is not 256-byte aligned, because the block then
 has nowhere to write a status record. The block records the failure in
 DESC_ERROR, sets IRQ_STATUS.DESC_ERROR and STATUS.DESC_ERROR and halts the queue.
-The head does not advance. The fields are listed below.
+The head does not pass the failed entry. The fields are listed below.
 
 =====  ============  ===========================================================
 Bits   Field         Function
@@ -325,7 +330,12 @@ Bits   Field         Function
 =====  ============  ===========================================================
 
 Any write to DESC_ERROR with a non-zero PSTRB clears it and STATUS.DESC_ERROR,
-and the block fetches the entry at the head again. A soft reset also clears it
+and the block fetches the failed entry (DESC_ERROR.HEAD) again. This is not
+always the entry at QUEUE_HEAD. The next descriptor is fetched while the current
+picture is in flight (section 9), so a failure of that fetch records HEAD equal
+to QUEUE_HEAD + 1 while QUEUE_HEAD still counts the picture in flight. That
+picture completes normally and the head advances to the failed entry, whether
+the clearing write comes before or after it. A soft reset also clears DESC_ERROR
 and empties the queue. DESC_ERROR, STATUS.DESC_ERROR and IRQ_STATUS.DESC_ERROR
 are set in one cycle. A clearing write whose access phase falls in that cycle
 wins, so the failure is not recorded and the entry is fetched again.
@@ -349,9 +359,18 @@ PIC_COUNT    status records written, rejected pictures included
 ERR_COUNTc   error events of class c (section 10.1), one per report of each unit
 ===========  ===========================================================================
 
-ERR_COUNT5 also counts a failed descriptor read and a status record write whose
-B response is SLVERR or DECERR, which no status record reports. Such a status
-write still completes its picture.
+PIC_COUNT and MB_COUNT count a picture's completion as an event of cycle P+1,
+where P is the cycle of its status write's B handshake (section 4.6). They hold
+the new count from cycle P+3, one cycle after QUEUE_HEAD and IRQ_STATUS.PIC_DONE
+and in the cycle in which ``irq`` rises. A read of either counter whose setup
+phase falls in P+2 returns the old count.
+
+ERR_COUNT5 also counts the reads that the block makes to set up a picture and
+a status record write whose B response is SLVERR or DECERR. The descriptor read,
+the parameter block read and the DPB table read each count one event when any
+of their beats returns an error, however many of their bursts failed. A status
+record write counts one event. No status record reports these events, and a
+status write with an error response still completes its picture.
 
 5. Picture processing
 =====================
@@ -365,9 +384,10 @@ block and the DPB table it points to. It checks them (section 5.2), hands the
 picture to the decoding units and decodes every NAL unit of the byte stream. When
 every frame pixel write and every co-located motion write of the picture has
 received its B response, the block writes the status record. When the status
-record write has received its B response, QUEUE_HEAD advances, IRQ_STATUS.PIC_DONE
-is set (and PIC_ERROR when the record shows a rejection or an error) and the
-counters are updated, all in one cycle.
+record write has received its B response, QUEUE_HEAD advances and
+IRQ_STATUS.PIC_DONE is set (and PIC_ERROR when the record shows a rejection or
+an error) in one cycle, two cycles after the B handshake. ``irq``, PIC_COUNT and
+MB_COUNT follow one cycle later (section 4.6).
 
 5.2 Set-up checks
 -----------------
@@ -827,9 +847,9 @@ listed below.
    * - QUEUE_TAIL write in the cycle the head advances
      - The occupancy check uses the head of the write's setup phase.
    * - Status record write against the interrupt
-     - PIC_DONE is set and QUEUE_HEAD advances only in the cycle of the status
-       write's B response, so a record is in memory when the host sees its
-       interrupt.
+     - PIC_DONE is set and QUEUE_HEAD advances only after the status write's B
+       response, from the second cycle after its handshake (section 4.6), so a
+       record is in memory when the host sees its interrupt.
    * - Frame and motion writes against the status write
      - The status write's AW is issued only after every frame pixel write and
        every co-located motion write of the picture has its B response.
@@ -844,8 +864,9 @@ listed below.
        taken and dropped. The decoding state is reset only when nothing is
        outstanding.
    * - Soft reset against a status write's B response
-     - A B response in or before the cycle of the CTRL write completes the
-       picture. A later one is dropped and the picture is abandoned.
+     - A B handshake in or before the setup phase of the CTRL write completes
+       the picture. One in the access phase or later is dropped and the picture
+       is abandoned.
    * - APB access in the first cycle after a reset
      - Accepted normally, with PREADY in its access phase. The APB port is not
        reset by a soft reset.
@@ -904,16 +925,22 @@ Class  Name         Event
                     macroblocks
 3      CABAC_TERM   end_of_slice_flag equal to 1 before the byte of the stop bit
 4      RANGE        a value was saturated at the standard's range
-5      AXI          SLVERR or DECERR response, one event per burst
+5      AXI          SLVERR or DECERR response, one event per burst (set-up reads
+                    one per region, section 4.9)
 6      REJECT       picture rejected by its set-up checks
 7      REF_MISSING  an active reference list entry held no picture
 8      SLICE_DROP   slice dropped, its first macroblock below the decoding position
-9      UNSUPPORTED  field picture, slice groups or other unsupported syntax
+9      UNSUPPORTED  data partitioning, field picture, SP or SI slice
 =====  ===========  ==========================================================
 
-NAL units other than coded slices (types 1 and 5) are skipped. A NAL unit of
-type 2 to 4 (data partitioning), a slice of a field picture and an SP or SI
-slice are flagged as UNSUPPORTED and skipped. A NAL unit whose
+NAL units other than coded slices (types 1 and 5) are skipped. A NAL unit of type
+2 to 4 (data partitioning), a slice of a field picture and an SP or SI slice are
+flagged as UNSUPPORTED and skipped. These are the only sources of UNSUPPORTED.
+The parameter block has no slice group field, so the block cannot detect slice
+groups, which the High profile does not allow. The host must not queue a picture
+whose PPS has num_slice_groups_minus1 above zero. Its slice headers are parsed as
+if it had one slice group and its output is undefined, but the picture completes
+and its writes stay inside its buffers (section 10.2). A NAL unit whose
 forbidden_zero_bit is 1 is flagged as SYNTAX and skipped. Macroblocks that only
 skipped slices cover are concealed as section 10.2 gives.
 

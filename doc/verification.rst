@@ -843,6 +843,20 @@ also runs every check of section 3.
      - the rejection run followed by a clean decode
      - default
      - F6
+   * - ``test-unit-cmd``
+     - the ``ids_cmd`` unit test on both builds, with stand-ins for memory,
+       ``ids_axi`` and the decoding units: reset values, byte strobes, the
+       queue with prefetch, every set-up check of the Interface
+       Specification, section 5.2, alone, PITCH at and above 8192 (8192,
+       8256 and 0xFFC0 accepted with the widest lines, 8224 and 16 x
+       WIDTH_MBS - 64 rejected, WIDTH_MBS 511 with PITCH 8192 rejected for
+       WIDTH alone and with PITCH 8128 for both), descriptor failures with
+       recovery, a descriptor failure in the prefetch behind a picture in
+       flight (DESC_ERROR.HEAD one past QUEUE_HEAD, the failed entry fetched
+       again after the clear), counters, soft reset at five points of a
+       picture and a hardware reset
+     - unit
+     - F6, R3, Rst
    * - ``reset-hard-small``, ``reset-soft-small``
      - both resets on the small build in picture 2
      - full

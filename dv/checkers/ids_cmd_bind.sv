@@ -26,5 +26,8 @@ bind ids_cmd ids_cmd_chk u_cmd_chk (
     .quiesce        (pic.quiesce),
     .idle           (pic.idle),
     .status_req     (wr.req_valid),
-    .status_rsp     (wr.rsp_valid)
+    .status_rsp     (wr.rsp_valid),
+    .pic_done       (pic_done),
+    .pic_count      (u_regs.pic_count),
+    .pic_count_clear(u_regs.clr_pic_count)
 );

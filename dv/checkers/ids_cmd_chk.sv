@@ -28,7 +28,10 @@ module ids_cmd_chk
     input logic                          quiesce,
     input logic                          idle,
     input logic                          status_req,
-    input logic                          status_rsp
+    input logic                          status_rsp,
+    input logic                          pic_done,
+    input logic        [           31:0] pic_count,
+    input logic                          pic_count_clear
 );
 
   // ==========================================================================
@@ -67,6 +70,25 @@ module ids_cmd_chk
   ) || $past(
       soft_reset_done
   ));
+
+  // Head and PIC_DONE one cycle after the completion, PIC_COUNT one later
+  a_head_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pic_done |=> irq_status[0] && (queue_head == $past(
+      queue_head
+  ) + 1'b1));
+
+  a_count_after_head :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $past(
+      pic_done, 2
+  ) && !$past(
+      pic_count_clear
+  ) && ($past(
+      pic_count
+  ) != '1) |-> pic_count == $past(
+      pic_count
+  ) + 1'b1);
 
   // ==========================================================================
   // Picture sequence

@@ -1114,8 +1114,9 @@ int main(int argc, char** argv) {
     CHECK(entry_reads == 2, "failed entry read %d times, expected 2", entry_reads);
     CHECK(b.rd32(REG_PICS) == 2, "PIC_COUNT %u after the prefetch failure", b.rd32(REG_PICS));
     uint32_t axi = b.rd32(REG_ERR0 + 4 * ERR_AXI);
-    CHECK(axi == b.err_counts[ERR_AXI] + 4, "ERR_COUNT5 %u after the prefetch failure, expected %llu",
-          axi, (unsigned long long)(b.err_counts[ERR_AXI] + 4));
+    CHECK(axi == b.err_counts[ERR_AXI] + 4,
+          "ERR_COUNT5 %u after the prefetch failure, expected %llu", axi,
+          (unsigned long long)(b.err_counts[ERR_AXI] + 4));
   }
 
   // ==========================================================================

@@ -189,7 +189,7 @@ package ids_pkg;
     ERR_REJECT      = 6,  // picture rejected by set-up checks
     ERR_REF_MISSING = 7,  // active list entry without a picture
     ERR_SLICE_DROP  = 8,  // slice dropped (first_mb_in_slice not ahead)
-    ERR_UNSUPPORTED = 9   // data partitioning, field picture, SP or SI slice
+    ERR_UNSUPPORTED = 9   // field picture, slice groups or other unsupported syntax
   } err_class_e;
 
   localparam int unsigned NUM_ERR = 10;

@@ -97,11 +97,15 @@ which the interface allows.
 -----------
 
 Frame buffers are NV12 with a luma plane of PITCH x 16 x HEIGHT_MBS bytes and a
-chroma plane of half that size. PITCH is the width rounded up to 64 bytes, or,
-with ``--pitch pow2``, the next power of two. Luma and chroma bases are 64-byte
-aligned, motion buffers 256-byte aligned, and each allocation is preceded by a
-random gap, so that a stray access falls outside every buffer. All addresses
-lie above 4 GB. New buffers are filled with random bytes before use.
+chroma plane of half that size. PITCH is the width rounded up to 64 bytes,
+with ``--pitch pow2`` the next power of two, and with ``--pitch N`` the given
+number of bytes, which must be a multiple of 64 from 16 x WIDTH_MBS to 65,472
+(0xFFC0), or the run fails. Every size and address check of section 3.2 uses
+the run's PITCH, and the write coverage map holds PITCH / 16 beats per line.
+Luma and chroma bases are 64-byte aligned, motion buffers 256-byte aligned,
+and each allocation is preceded by a random gap, so that a stray access falls
+outside every buffer. All addresses lie above 4 GB. New buffers are filled
+with random bytes before use.
 
 The pool holds the DPB size plus one, plus the queue depth. A buffer returns to
 the pool when its picture has left the DPB, has been compared, and no queued
@@ -178,6 +182,15 @@ of ``make test``.
 At the end of a run PIC_COUNT, MB_COUNT and every ERR_COUNT are compared with
 the testbench's counts, STATUS must read idle and empty, QUEUE_HEAD must equal
 QUEUE_TAIL, no AXI transaction may be outstanding and ``irq`` must be low.
+
+The expected ERR_COUNT5 follows the Interface Specification, sections 4.9 and
+10.1. The memory model reports every burst it answers with SLVERR or DECERR.
+A read on IDs 0x00 to 0x03 that lies inside bytes 0x000 to 0x11F of the
+parameter block, or inside the DPB table, of a picture not yet completed
+counts one event for the first such burst of that picture and region and
+none for the others. Every other burst answered with an error counts one
+event, the descriptor read and the status record write included, because
+each is a single burst.
 
 3. Memory model
 ===============
@@ -396,7 +409,8 @@ AXI alone and CONCEALED is zero. After spill errors the stream classes
 (TRUNC, SYNTAX, MB_COUNT, CABAC_TERM and RANGE) may also be set, because the
 entropy decoder then works from zeroed or stale neighbour context, and
 CONCEALED must be zero unless one of them is. ERR_COUNT5 must equal the
-number of error responses, and a stream class counts at least once per
+events of the error responses given (section 2.5), which for decode traffic
+is one per burst, and a stream class counts at least once per
 picture that reported it and zero when none did. Every other check of
 section 3.2 stays on, write coverage, addresses and the end-of-run state
 included, and every drawn point must be reached before the picture's status
@@ -462,7 +476,9 @@ channel, ID and address. The checks are listed below.
      - sections 6.3 and 8.1, requirements invariant 3
    * - writes only to the current slot's frame and motion buffers, the status
        record and (small build) the spill region, none to the frame or motion
-       buffers of a rejected picture
+       buffers of a rejected picture. A frame buffer is PITCH x 16 x
+       HEIGHT_MBS bytes of luma and half that of chroma, with the picture's
+       PITCH
      - sections 5.3 and 10.2
    * - every write beat with all strobes set, except write-back beats beyond
        the width, whose strobes are zero
@@ -746,6 +762,17 @@ also runs every check of section 3.
      - a 256-byte pitch for a 176-pixel picture, partial write-back strobes
      - default
      - F10, R4
+   * - ``pitch-8256``, ``pitch-8256-small``, ``pitch-ffc0-tall``,
+       ``pitch-ffc0-tall-small``, ``pitch-8192-spill``
+     - PITCH of 8192 bytes and more, which the set-up check must compare in
+       all 16 bits: CAVLC IPPP at 64x64 with two references and PITCH 8256
+       on both builds, an I and a P picture of 64x272 with PITCH 0xFFC0 on
+       both builds, whose line offsets pass 2 to the power 24, and a spilling
+       picture of 304x32 (19 columns, partial write-back strobes) with PITCH
+       8192 on the small build. Write-back, reference fills and write
+       coverage are checked at that pitch and every frame against ffmpeg
+     - default
+     - R4, R3, Inv3
    * - ``rotate-long``
      - 30 pictures at 64x64 with one reference, most recently freed buffer
        reused first, IDR every 12 pictures
@@ -818,10 +845,14 @@ also runs every check of section 3.
      - R6, R4
    * - ``reject``, ``reject-small``
      - every set-up check of the Interface Specification, section 5.2, alone
-       and two together, error responses on the parameter block and DPB
-       table, a descriptor read error and a misaligned status address with
-       recovery through DESC_ERROR, four rejected descriptors queued,
-       PIC_COUNT, ERR_COUNT5 and ERR_COUNT6, no write landing
+       and two together, PITCH 0xFFE0, error responses on one beat of the
+       parameter block and of the DPB table, on every burst of the parameter
+       block read, of the DPB table read and of both in one picture (each
+       read one ERR_COUNT5 event, and a case fails unless a read took more
+       than one failed burst), a descriptor read error and a misaligned
+       status address with recovery through DESC_ERROR, four rejected
+       descriptors queued, PIC_COUNT, ERR_COUNT5 and ERR_COUNT6, no write
+       landing
      - default
      - F6, R3
    * - ``axi-write-error``
@@ -1153,6 +1184,15 @@ also runs every check of section 3.
      - MBAFF frames
      - later
      - R1, F12, F13
+   * - ``pitch-ffc0-cabac-b``, ``pitch-8256-cabac-b-small``,
+       ``pitch-ffc0-mbaff``
+     - PITCH of 8192 bytes and more under CABAC: IBBP with temporal direct at
+       96x64 and PITCH 0xFFC0 (large build), IBP with temporal direct at
+       304x32 and PITCH 8256 on the small build, which spills, and MBAFF
+       frames at 64x64 with PITCH 0xFFC0, whose field rows are two lines
+       apart (large build)
+     - later
+     - R4, R1, Inv3
    * - ``perf-large-qp22`` to ``perf-large-qp30``, ``perf-small-qp22`` to
        ``perf-small-qp30``, ``perf-qp22-i``
      - the throughput set (IBBP CABAC, QP 22, 26 and 30, 920 macroblocks)
@@ -1245,9 +1285,10 @@ the runner checks against is ``dv/tests/cover_points.txt``.
      - an IDR picture other than the first completes
    * - ``three_or_more_references``, ``slot_above_7``
      - a DPB table with three or more references, or a current slot above 7
-   * - ``stream_unaligned``, ``pitch_pow2_above_width``
-     - a picture with an unaligned byte stream, or with a power-of-two pitch
-       above the width
+   * - ``stream_unaligned``, ``pitch_pow2_above_width``,
+       ``pitch_8192_or_more``
+     - a picture with an unaligned byte stream, with a power-of-two pitch
+       above the width, or with a pitch of 8192 bytes or more
    * - ``queue_full``, ``ring_wrap``
      - four entries queued, a ring entry used a second time
    * - ``writeback_strobe_zero``, ``reference_fill_8_beats``

@@ -26,7 +26,8 @@ static void usage() {
       "  --dump FILE            write the decoded frames, yuv420p\n"
       "  --scenario S           decode, reject, reject-decode, reset-hard, reset-soft,\n"
       "                         registers, host-only\n"
-      "  --pitch fit|pow2       line pitch\n"
+      "  --pitch fit|pow2|N     line pitch: width rounded up to 64 bytes, the next power\n"
+      "                         of two, or N bytes (a multiple of 64, at most 65472)\n"
       "  --queue N              descriptors queued, 1 to 4\n"
       "  --fifo-buffers         reuse the longest-free frame buffer first\n"
       "  --pictures N           decode only the first N pictures\n"
@@ -81,7 +82,7 @@ int main(int argc, char **argv) {
     else if (arg == "--mb-types") options.mb_types_path = next();
     else if (arg == "--dump") options.dump_path = next();
     else if (arg == "--scenario") options.scenario = next();
-    else if (arg == "--pitch") options.pow2_pitch = next() == "pow2";
+    else if (arg == "--pitch") options.pitch = next();
     else if (arg == "--queue") options.queue_depth = std::atoi(next().c_str());
     else if (arg == "--fifo-buffers") options.lifo_buffers = false;
     else if (arg == "--pictures") options.max_pictures = std::atoi(next().c_str());

@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdarg>
+#include <cstdlib>
 #include <cstring>
 #include <fstream>
 #include <sstream>
@@ -126,10 +127,21 @@ bool Host::load_stream() {
     return false;
   }
 
+  // PITCH is a 16-bit field, a multiple of 64 and at least 16 x WIDTH_MBS
   pitch_ = uint32_t((width_mbs_ * 16 + 63) / 64 * 64);
-  if (options_.pow2_pitch) {
+  if (options_.pitch == "pow2") {
     pitch_ = 64;
     while (pitch_ < uint32_t(width_mbs_ * 16)) pitch_ *= 2;
+  } else if (options_.pitch != "fit") {
+    char         *end   = nullptr;
+    unsigned long value = std::strtoul(options_.pitch.c_str(), &end, 0);
+    if (options_.pitch.empty() || *end != '\0' || value > 0xFFFF || value % 64 ||
+        value < uint64_t(width_mbs_) * 16) {
+      report_.fail(format("pitch %s is not a multiple of 64 from 16 x WIDTH_MBS (%d) to 65472",
+                          options_.pitch.c_str(), width_mbs_ * 16));
+      return false;
+    }
+    pitch_ = uint32_t(value);
   }
 
   if (!options_.golden_path.empty()) {
@@ -215,7 +227,8 @@ void Host::reset_host_state(bool queue_cleared) {
   records_       = 0;
   decoded_mbs_   = 0;
   ref_beats_pb_  = 0;
-  error_mark_    = bench_.memory.error_responses;
+  axi_events_    = 0;
+  set_up_error_bursts_.clear();
   bench_.memory.error_ranges.clear();
   if (golden_) std::fseek(golden_, 0, SEEK_SET);
 }
@@ -282,6 +295,9 @@ int Host::run() {
   bench_.memory.check = [this](const Access &access) { return check_access(access); };
   bench_.memory.on_write_address = [this](uint32_t id, uint64_t addr) { on_write_address(id, addr); };
   bench_.memory.on_write_response = [this](uint32_t id, uint64_t addr) { on_write_response(id, addr); };
+  bench_.memory.on_error_response = [this](bool write, uint32_t id, uint64_t addr, uint32_t beats) {
+    on_error_response(write, id, addr, beats);
+  };
   if (!options_.inject_traffic.empty())
     bench_.memory.respond = [this](bool write, uint32_t id, uint64_t addr, uint32_t beats) {
       return inject_response(write, id, addr, beats);
@@ -718,6 +734,7 @@ void Host::complete_job(Job &job) {
     report_.fail(format("QUEUE_HEAD passed picture %d before its status record had a B response",
                         job.picture));
   check_status_record(job);
+  check_whole_read_errors(job);
   if (job.frame_unchecked && bench_.memory.error_responses == 0)
     report_.fail(format("picture %d: no spill write met the error range", job.picture));
   bool clean = report_.failures().size() == failures;
@@ -740,6 +757,7 @@ void Host::complete_job(Job &job) {
     if (job.stream_addr % 16) cover("stream_unaligned");
     if ((job.pitch & (job.pitch - 1)) == 0 && job.pitch > job.width_mbs * 16)
       cover("pitch_pow2_above_width");
+    if (job.pitch >= 8192) cover("pitch_8192_or_more");
     if (job.cur_slot >= 8) cover("slot_above_7");
   }
   job.done = true;

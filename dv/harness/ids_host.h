@@ -23,7 +23,7 @@ struct HostOptions {
   std::string mb_types_path;
   std::string dump_path;
   std::string scenario       = "decode";  // decode, reject, reset-hard, reset-soft
-  bool        pow2_pitch     = false;
+  std::string pitch          = "fit";  // fit, pow2, or bytes (a multiple of 64 below 65536)
   bool        lifo_buffers   = true;
   int         queue_depth    = 1;
   int         max_pictures   = -1;
@@ -115,6 +115,7 @@ struct Job {
   bool     expect_axi_err = false;
   bool     frame_unchecked = false;  // spill data lost, so the frame differs
   bool     no_set_up_read = false;
+  uint32_t whole_read_errors = 0;  // set-up regions answered with an error on every burst
   bool     clear_frame_mbs_only = false;
   std::string cover_name;
   uint64_t spill_offset   = 0;
@@ -177,6 +178,8 @@ class Host {
   std::string spill_layout(const Access &access, const Job &job) const;
   void        on_write_address(uint32_t id, uint64_t addr);
   void        on_write_response(uint32_t id, uint64_t addr);
+  void        on_error_response(bool write, uint32_t id, uint64_t addr, uint32_t beats);
+  void        check_whole_read_errors(const Job &job);
   void        check_write_coverage(Job &job);
   Job        *active_job();
 
@@ -270,7 +273,11 @@ class Host {
   uint64_t                   ref_beats_pb_  = 0;
   std::map<std::string, uint64_t> covers_;
   uint64_t                   ref_mark_      = 0;
-  uint64_t                   error_mark_    = 0;  // error responses before the run
+  // ERR_COUNT5 events the specification expects since the run's start: one
+  // per failed burst, but one per parameter block or DPB table read of a
+  // picture however many of its bursts failed
+  uint64_t                   axi_events_    = 0;
+  std::map<std::pair<int, uint32_t>, uint32_t> set_up_error_bursts_;  // (job, region) to bursts
   uint32_t                   irq_seen_      = 0;
   bool                       run_expects_errors_ = false;
   bool                       host_only_     = false;

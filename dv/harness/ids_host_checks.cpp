@@ -192,6 +192,50 @@ void Host::on_write_response(uint32_t id, uint64_t addr) {
   }
 }
 
+// ERR_COUNT5 counts one event per burst answered with an error, except that
+// the parameter block read and the DPB table read of a picture count one
+// event each however many of their bursts failed (Interface Specification,
+// sections 4.9 and 10.1). The descriptor read is a single burst.
+void Host::on_error_response(bool write, uint32_t id, uint64_t addr, uint32_t beats) {
+  uint64_t begin = addr;
+  uint64_t end   = addr + uint64_t(kBeatBytes) * beats;
+  if (!write && id < 0x04) {
+    for (size_t k = first_open_; k < jobs_.size(); ++k) {
+      const Job &open = jobs_[k];
+      if (open.no_set_up_read) continue;
+      uint32_t region = 0;
+      if (begin >= open.param_addr && end <= open.param_addr + kParamSetUpBytes)
+        region = IDS_REJECT_PARAM_READ;
+      else if (begin >= open.dpb_addr && end <= open.dpb_addr + kDpbTableBytes)
+        region = IDS_REJECT_DPB_READ;
+      if (!region) continue;
+      if (set_up_error_bursts_[{int(k), region}]++ == 0) axi_events_++;
+      return;
+    }
+  }
+  axi_events_++;
+}
+
+// A case that fails a whole parameter block or DPB table read must have
+// failed more than one burst of it, or the counting rule was not exercised
+void Host::check_whole_read_errors(const Job &job) {
+  int index = int(&job - jobs_.data());
+  for (uint32_t region : {IDS_REJECT_PARAM_READ, IDS_REJECT_DPB_READ}) {
+    if (!(job.whole_read_errors & region)) continue;
+    auto     it     = set_up_error_bursts_.find({index, region});
+    uint32_t bursts = it == set_up_error_bursts_.end() ? 0 : it->second;
+    if (bursts < 2)
+      report_.fail(format("tag 0x%x: %u bursts of the %s read answered with an error, expected "
+                          "more than one",
+                          job.tag, bursts,
+                          region == IDS_REJECT_PARAM_READ ? "parameter block" : "DPB table"));
+    else
+      report_.info(format("tag 0x%x: %u bursts of the %s read answered with an error, one event",
+                          job.tag, bursts,
+                          region == IDS_REJECT_PARAM_READ ? "parameter block" : "DPB table"));
+  }
+}
+
 // Every byte of the width is written exactly once, every motion record too
 void Host::check_write_coverage(Job &job) {
   if (job.expect_reject) return;
@@ -467,7 +511,7 @@ bool Host::final_checks() {
   if (records_ && busy == 0) report_.fail("BUSY_CYCLES is zero after decoding");
   for (uint32_t c = 0; c < IDS_NUM_ERR; ++c) {
     uint32_t value    = bench_.apb_read(IDS_ERR_COUNT(c));
-    uint64_t expected = c == IDS_ERR_AXI ? bench_.memory.error_responses - error_mark_ : 0;
+    uint64_t expected = c == IDS_ERR_AXI ? axi_events_ : 0;
     bool     stream_error = c != IDS_ERR_AXI && c != IDS_ERR_REJECT;
     if (options_.allow_errors && stream_error) continue;
     if (injects_errors() && c <= IDS_ERR_RANGE) continue;

@@ -9,6 +9,8 @@
 namespace harness {
 
 constexpr int      kResetHoldCycles = 8;
+constexpr uint64_t kParamSetUpBytes = 0x120;
+constexpr uint64_t kDpbTableBytes   = IDS_NUM_SLOTS * IDS_DPB_SLOT_BYTES;
 constexpr uint64_t kSoftResetLimit  = 200000;
 
 static std::string format(const char *pattern, ...) __attribute__((format(printf, 1, 2)));
@@ -44,6 +46,10 @@ enum RejectVariant {
   PARAM_READ_ERROR,
   DPB_READ_ERROR,
   WIDTH_AND_PITCH,
+  PITCH_UNALIGNED_WIDE,
+  PARAM_READ_ERROR_WHOLE,
+  DPB_READ_ERROR_WHOLE,
+  BOTH_READ_ERRORS_WHOLE,
   VARIANT_COUNT
 };
 
@@ -54,7 +60,10 @@ static const char *kVariantNames[] = {
     "luma base",           "chroma base of a valid slot", "motion base",
     "spill base",          "slot 17",                "slot 31",
     "current slot is a reference", "parameter read error", "DPB read error",
-    "width zero and pitch not 64-aligned"};
+    "width zero and pitch not 64-aligned", "pitch 0xFFE0",
+    "parameter read error on every burst", "DPB read error on every burst",
+    "parameter and DPB read errors on every burst"};
+static_assert(sizeof kVariantNames / sizeof kVariantNames[0] == VARIANT_COUNT, "variant names");
 
 // Fills a job that would decode the stream's first picture, then breaks it
 static Job make_rejected_job(int variant, bool small, int ring_entry, uint32_t tag,
@@ -159,6 +168,25 @@ static Job make_rejected_job(int variant, bool small, int ring_entry, uint32_t t
       job.pitch += 32;
       job.expect_reason = IDS_REJECT_WIDTH | IDS_REJECT_PITCH;
       break;
+    case PITCH_UNALIGNED_WIDE:
+      job.pitch         = 0xFFE0;
+      job.expect_reason = IDS_REJECT_PITCH;
+      break;
+    case PARAM_READ_ERROR_WHOLE:
+      job.expect_reason     = IDS_REJECT_PARAM_READ;
+      job.expect_axi_err    = true;
+      job.whole_read_errors = IDS_REJECT_PARAM_READ;
+      break;
+    case DPB_READ_ERROR_WHOLE:
+      job.expect_reason     = IDS_REJECT_DPB_READ;
+      job.expect_axi_err    = true;
+      job.whole_read_errors = IDS_REJECT_DPB_READ;
+      break;
+    case BOTH_READ_ERRORS_WHOLE:
+      job.expect_reason     = IDS_REJECT_PARAM_READ | IDS_REJECT_DPB_READ;
+      job.expect_axi_err    = true;
+      job.whole_read_errors = IDS_REJECT_PARAM_READ | IDS_REJECT_DPB_READ;
+      break;
   }
   return job;
 }
@@ -173,11 +201,17 @@ bool Host::reject_case(int variant) {
   jobs_.push_back(job);
   write_job(jobs_.back());
 
-  // One error beat at the start of the block that the case breaks
+  // One error beat at the start of the block that the case breaks, or
+  // every beat of the set-up read, which takes at least two bursts for the
+  // parameter block and five for the DPB table
   if (variant == PARAM_READ_ERROR)
     bench_.memory.error_ranges.push_back({param_addr_[entry], 16, true, false, 2});
   if (variant == DPB_READ_ERROR)
     bench_.memory.error_ranges.push_back({dpb_addr_[entry], 16, true, false, 3});
+  if (job.whole_read_errors & IDS_REJECT_PARAM_READ)
+    bench_.memory.error_ranges.push_back({param_addr_[entry], kParamSetUpBytes, true, false, 2});
+  if (job.whole_read_errors & IDS_REJECT_DPB_READ)
+    bench_.memory.error_ranges.push_back({dpb_addr_[entry], kDpbTableBytes, true, false, 3});
   return true;
 }
 
@@ -280,16 +314,20 @@ int Host::run_reject() {
   if (rejects != records_)
     report_.fail(format("ERR_COUNT6 (REJECT) %u, %llu pictures rejected", rejects,
                         (unsigned long long)records_));
-  if (axi != bench_.memory.error_responses)
-    report_.fail(format("ERR_COUNT5 (AXI) %u, the memory gave %llu error responses", axi,
+  if (axi != axi_events_)
+    report_.fail(format("ERR_COUNT5 (AXI) %u, expected %llu events for the %llu error responses "
+                        "given",
+                        axi, (unsigned long long)axi_events_,
                         (unsigned long long)bench_.memory.error_responses));
   for (uint32_t c = 0; c < IDS_NUM_ERR; ++c) {
     if (c == IDS_ERR_REJECT || c == IDS_ERR_AXI) continue;
     uint32_t value = bench_.apb_read(IDS_ERR_COUNT(c));
     if (value) report_.fail(format("ERR_COUNT%u reads %u after rejections only", c, value));
   }
-  report_.info(format("reject: %llu pictures rejected, %llu AXI error responses given",
-                      (unsigned long long)records_, (unsigned long long)bench_.memory.error_responses));
+  report_.info(format("reject: %llu pictures rejected, %llu AXI error responses given, %llu "
+                      "ERR_COUNT5 events",
+                      (unsigned long long)records_, (unsigned long long)bench_.memory.error_responses,
+                      (unsigned long long)axi_events_));
   // Then a clean decode of the stream
   if (options_.reject_then_decode) {
     run_expects_errors_ = false;

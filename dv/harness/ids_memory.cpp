@@ -3,6 +3,7 @@
 // ============================================================================
 #include "ids_memory.h"
 
+#include <algorithm>
 #include <cstring>
 #include <sstream>
 
@@ -42,16 +43,36 @@ uint8_t AxiMemory::byte(uint64_t addr) const {
   return it == pages_.end() ? 0 : it->second[addr % kPageBytes];
 }
 
+// Page by page, because frame buffers of a wide pitch run to megabytes
 void AxiMemory::write_bytes(uint64_t addr, const uint8_t *data, size_t size) {
-  for (size_t i = 0; i < size; ++i) page(addr + i)[(addr + i) % kPageBytes] = data[i];
+  while (size) {
+    size_t part = std::min<size_t>(size, kPageBytes - addr % kPageBytes);
+    std::memcpy(page(addr) + addr % kPageBytes, data, part);
+    addr += part;
+    data += part;
+    size -= part;
+  }
 }
 
 void AxiMemory::read_bytes(uint64_t addr, uint8_t *data, size_t size) const {
-  for (size_t i = 0; i < size; ++i) data[i] = byte(addr + i);
+  while (size) {
+    size_t part = std::min<size_t>(size, kPageBytes - addr % kPageBytes);
+    auto   it   = pages_.find(addr / kPageBytes);
+    if (it == pages_.end()) std::memset(data, 0, part);
+    else std::memcpy(data, it->second.get() + addr % kPageBytes, part);
+    addr += part;
+    data += part;
+    size -= part;
+  }
 }
 
 void AxiMemory::fill(uint64_t addr, size_t size, uint8_t value) {
-  for (size_t i = 0; i < size; ++i) page(addr + i)[(addr + i) % kPageBytes] = value;
+  while (size) {
+    size_t part = std::min<size_t>(size, kPageBytes - addr % kPageBytes);
+    std::memset(page(addr) + addr % kPageBytes, value, part);
+    addr += part;
+    size -= part;
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -407,7 +428,10 @@ void AxiMemory::clock() {
     burst.ready = cycle + latency();
     burst.resp  = error_resp(burst.addr, burst.beats, false);
     if (!burst.resp && respond) burst.resp = respond(false, burst.id, burst.addr, burst.beats);
-    if (burst.resp) error_responses++;
+    if (burst.resp) {
+      error_responses++;
+      if (on_error_response) on_error_response(false, burst.id, burst.addr, burst.beats);
+    }
     reads_[burst.id].push_back(burst);
     reads_outstanding_++;
     if (burst.id >= kRefIdFirst) ref_reads_++;
@@ -444,7 +468,10 @@ void AxiMemory::clock() {
     burst.beats = sampled_.awlen + 1;
     burst.resp  = error_resp(burst.addr, burst.beats, true);
     if (!burst.resp && respond) burst.resp = respond(true, burst.id, burst.addr, burst.beats);
-    if (burst.resp) error_responses++;
+    if (burst.resp) {
+      error_responses++;
+      if (on_error_response) on_error_response(true, burst.id, burst.addr, burst.beats);
+    }
     writes_.push_back(burst);
     writes_outstanding_++;
     id_writes_[burst.id]++;

@@ -129,6 +129,8 @@ class AxiMemory {
   std::function<uint32_t(bool write, uint32_t id, uint64_t addr, uint32_t beats)> respond;
   std::function<void(uint32_t id, uint64_t addr)> on_write_address;
   std::function<void(uint32_t id, uint64_t addr)> on_write_response;
+  // Called for every burst answered with SLVERR or DECERR, when it is accepted
+  std::function<void(bool write, uint32_t id, uint64_t addr, uint32_t beats)> on_error_response;
 
   // Set from the cycle after a soft reset request: no new AR or AW
   bool forbid_new_requests = false;

@@ -107,6 +107,11 @@ and each allocation is preceded by a random gap, so that a stray access falls
 outside every buffer. All addresses lie above 4 GB. New buffers are filled
 with random bytes before use.
 
+A copy of the testbench that wrote PITCH modulo 8192 into the parameter block,
+so that the block decoded ``pitch-8256`` with a pitch of 64 bytes, failed
+that row on the write coverage, the frame comparison and the strobe rule for
+bytes beyond the width (large build, run once, not kept).
+
 The pool holds the DPB size plus one, plus the queue depth. A buffer returns to
 the pool when its picture has left the DPB, has been compared, and no queued
 picture lists it. By default the most recently freed buffer is reused first,
@@ -190,7 +195,9 @@ parameter block, or inside the DPB table, of a picture not yet completed
 counts one event for the first such burst of that picture and region and
 none for the others. Every other burst answered with an error counts one
 event, the descriptor read and the status record write included, because
-each is a single burst.
+each is a single burst. In the ``reject`` and ``reject-small`` runs the
+memory model answers 21 bursts with an error and ERR_COUNT5 must read 7, so
+an expectation of one event per burst fails there.
 
 3. Memory model
 ===============

@@ -1265,7 +1265,9 @@ The following are not covered by the top-level tests yet. The co-located
 motion records are checked for coverage only, not for content. Explicit B
 macroblocks with implicit weights at clipped POC distances have no stream.
 The project-made streams run only in the full set, because they come from the
-stream generator's own target.
+stream generator's own target. The rows with PITCH 0xFFC0 decode at most 272
+lines, so luma line offsets reach about 17.7 MB, not the 268 MB of a picture
+of 4,096 lines at that pitch.
 
 7. Cover points
 ===============

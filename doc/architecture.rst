@@ -920,13 +920,15 @@ td, so neither unit divides.
 
 ``ids_dbf`` releases a row segment only when no later edge can change it. A
 segment is 16 bytes of one picture row, so a field pair leaves as 32 luma and
-16 chroma rows with its two macroblocks interleaved. The write-back buffer in
-``ids_axi`` keeps one 64-byte slot per picture row in flight (luma rows by y
-mod 64, chroma rows by y mod 32) and combines segments of four adjacent
-macroblock columns into one burst, with WSTRB limited to the picture width at
-the right edge. The segments of a row arrive in column order, and at most 38
-luma and 18 chroma rows are in flight in MBAFF, so the buffer serves both
-frame kinds unchanged.
+16 chroma rows with its two macroblocks interleaved. The rows of a pair
+column leave in picture order, except beside a field pair, where the even
+picture rows of the left pair leave before its odd rows (section 6.6). The
+write-back buffer in ``ids_axi`` keeps one 64-byte slot per picture row in
+flight (luma rows by y mod 64, chroma rows by y mod 32) and combines segments
+of four adjacent macroblock columns into one burst, with WSTRB limited to the
+picture width at the right edge. The segments of a row arrive in column
+order, and at most 38 luma and 18 chroma rows are in flight in MBAFF, so the
+buffer serves both frame kinds and either row order unchanged.
 
 6.6 Deblocking
 --------------
@@ -1043,21 +1045,27 @@ The left macroblock or pair leaves once the current one has filtered its left
 edges, except the last three luma rows and the last chroma row (six and two in
 MBAFF), which leave from the top store once the next row has filtered its top
 edges. Beside a frame pair the upper half of the left pair is final after the
-top macroblock and leaves then, and the rest after the bottom one. Rows are
-read through the bank ports, one picture row of four slices per cycle. The
-luma rows of the left macroblock leave once the luma left edge is written,
-while the chroma left edge ops still read the left group, so no left row is
-read in a cycle in which a left edge op is in its decode stage. The luma rows
-above leave once the luma top edge is written, and give way to the chroma top
-edge ops that read the top store under the same rule. In the small build the
-second line group of an op filters the data held in the bank outputs, which
-the same rule keeps unchanged.
+top macroblock and leaves then, and the rest after the bottom one. Beside a
+field pair each macroblock filters the left pair's picture rows of its own
+parity, so the top macroblock sends the even rows and the bottom one the odd
+rows, each in a pass over every second row. Rows are read through the bank
+ports, one picture row of four slices per cycle. The luma rows of the left
+macroblock leave once the luma left edge is written, while the chroma left
+edge ops still read the left group, so no left row is read in a cycle in which
+a left edge op is in its decode stage. The luma rows above leave once the luma
+top edge is written, and give way to the chroma top edge ops that read the top
+store under the same rule. In the small build the second line group of an op
+filters the data held in the bank outputs, which the same rule keeps
+unchanged.
 When the current macroblock writes the left pair to the line store, its pass
 goes on to the last rows, and the eight luma and four chroma rows of the line
-store word are collected in a word register on the way. In a one-column
-picture that word holds the rows above the current macroblock itself, so the
-top store is loaded again from the word register once it is written, and the
-horizontal edges wait for it.
+store word are collected in a word register on the way. Beside a field pair
+both passes run to the last row of their parity and collect the word together,
+the even rows in the top macroblock and the odd rows in the bottom one, which
+then writes it. No other row enters the word register between the two. In a
+one-column picture that word holds the rows above the current macroblock
+itself, so the top store is loaded again from the word register once it is
+written, and the horizontal edges wait for it.
 
 The sequence handles four hazards. Role pointers move only when a macroblock
 starts, after every op and row read of the previous macroblock has completed,
@@ -1072,8 +1080,9 @@ is read only when the output queue has room, and the rows above are not read
 while an op that reads them is in its read stage.
 
 The cycles per macroblock measured by ``make test-dbf-large`` and ``make
-test-dbf-small`` without stalls are listed below, against budgets of 60 and
-240.
+test-dbf-small`` on this revision without stalls are listed below, against
+budgets of 60 and 240. The all-field stream is held against the budget by
+its trace case (``mbaff_field_budget``), which fails above it.
 
 .. list-table::
    :header-rows: 1
@@ -1089,17 +1098,19 @@ test-dbf-small`` without stalls are listed below, against budgets of 60 and
      - 53.5
      - 101.5
    * - MBAFF x264 streams, 8 x 4 to 10 x 6 macroblocks
-     - 55.5 to 59.7
+     - 54.5 to 56.3
      - 102.2 to 104.8
+   * - MBAFF x264 stream of 10 x 6 macroblocks, every pair coded as fields
+     - 54.5
+     - 102.2
 
 A one-column picture takes longer (73.8 and 113.5 cycles for the 1 x 4
 picture of the random set), because its horizontal edges wait for the word
-register. A picture of mostly field pairs also exceeds the large build's
-budget: an x264 MBAFF stream of 10 x 6 macroblocks coded entirely as field
-pairs takes 60.8 cycles per macroblock, because the left pair of a field pair
-is final only after the bottom macroblock, which then passes its 48 rows and
-the 8 rows above at one row per cycle. The flip-flop buffers of the previous
-design took the same time.
+register. Before the left pair of a field pair was split between its two
+passes, the bottom macroblock of a field pair passed all 48 rows of the left
+pair and the 8 rows above at one row per cycle, and the all-field stream took
+60.8 cycles per macroblock in the large build (55.5 to 59.7 for the other
+MBAFF streams).
 
 6.7 On-chip arrays
 ------------------

@@ -12,7 +12,9 @@ changes made to the architecture after that were reviewed the same way, from the
 architecture document and the interface specification alone (section 4). The
 storage and lanes rebuilt to fit the layout blocks were reviewed from the RTL
 and the architecture document, by reviewers who had not written them, and
-their cases were also run as directed simulations (sections 6 and 7). Each
+their cases were also run as directed simulations (sections 6 and 7). The
+split left-pair passes of ``ids_dbf`` were worked through by the unit's own
+designer only, and their cases run (section 8). Each
 finding below gives the failing case, its severity, the fix taken into the
 architecture (or the reason for none) and the test or run that covers it. The
 status column says whether that test runs today.
@@ -771,16 +773,18 @@ it replaces. The findings are listed below.
        did not cause it, and the decoder's requirement of 150 cycles per
        macroblock is met.
      - low
-     - None in the RTL. The known-issues list and the
-       figure table of section 6.6 name the field-heavy case and its figure
-       against the budget. If the budget is to hold, the top macroblock of a
-       field pair can emit the field of the left pair that it finished, as
-       far as the write-back takes rows out of picture order.
-     - unit bench ``Vtb_dbf +trace`` on two x264 MBAFF streams of
-       10 x 6 and 40 x 8 macroblocks (``interlaced=1``, a scrolled
-       ``testsrc`` blended with ``testsrc2``), both RTL revisions; no
-       test of the repository measures a field-heavy picture
-     - listed as a known issue (verification document, section 8)
+     - Beside a field pair each macroblock sends the left pair's picture
+       rows of its own parity, the top macroblock the even rows and the
+       bottom one the odd rows, and both collect the line store word
+       (Architecture document, section 6.6). The write-back takes rows of a
+       column in any order (section 6.5). The all-field stream now takes
+       54.5 cycles per macroblock and a 40 x 8 stream with 89 % field
+       macroblocks 53.3 (row D3).
+     - trace case ``mbaff_field_budget`` of ``make test-dbf-large`` and
+       ``make test-dbf-small``, an all-field x264 MBAFF stream of 10 x 6
+       macroblocks held against the budgets of 60 and 240 cycles per
+       macroblock
+     - fixed in the RTL, run, passes
    * - D2
      - The Architecture document, section 6.6, says the left macroblock
        leaves "once the current one has filtered its left edges" and that
@@ -873,3 +877,82 @@ Cases worked without a fault:
   of a scan lane is taken from the eight positions it can meet and the
   normAdjust indices from the same position, as before. The range flags are
   asserted in each lane and tied to ``range_err`` in the parent.
+
+8. Review of the split left-pair passes beside field pairs
+==========================================================
+
+The fix of row D1 changes which macroblock sends which rows of the left pair
+(Architecture document, sections 6.5 and 6.6). It was worked through the RTL
+of ``ids_dbf``, ``ids_dbf_emit``, ``ids_dbf_store`` and ``ids_axi_wb`` by
+the designer of ``ids_dbf``, with no reviewer outside its design, and its
+cases were run. The finding is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - D3
+     - In a field pair that is not in the first column, the top macroblock
+       sent no row of the left pair, because the left pair was taken as
+       final only after the bottom macroblock. The top macroblock's left
+       edge writes only the left pair's even picture rows (its own field
+       beside a field pair, alternate rows of both macroblocks beside a
+       frame pair), and the bottom macroblock's only the odd rows, so the
+       even rows are final half a pair earlier. Before the fix the bottom
+       macroblock passed 56 rows and took about 70 cycles, against 53 for
+       the top one (row D1).
+     - low
+     - The top macroblock passes the left pair's even rows and the bottom
+       one its odd rows, every second row in each pass. Both passes collect
+       the last eight luma and four chroma rows of their parity into the
+       word register, and the bottom macroblock writes the line store as
+       before. The rows above, the first column, a one-column picture and
+       the last pair of a picture are unchanged. The all-field stream went
+       from 60.8 to 54.5 cycles per macroblock in the large build.
+     - trace case ``mbaff_field_budget`` and the five MBAFF trace cases of
+       ``make test-dbf``, with the checker bound; the 38 MBAFF rows of the
+       top-level sets at harness seed 1 on their own build and, where the
+       sweep rule of ``run_top.sh --both-builds`` allows, on the other one
+       (66 runs)
+     - fixed in the RTL, run; 65 runs pass. The 66th,
+       ``mbaff-spill-reset-soft`` on the large build, never reaches its
+       reset point, because that build has no spill burst to reset
+       between, and ``make test-top-sweep`` runs that row on its own build
+       only
+
+Cases worked without a fault:
+
+* Banks: a row of the left pair is still one picture row of four slices in
+  four banks of the left group, read through the row requesters. The new
+  reads in the top macroblock follow the ``left_busy`` rule, so none is
+  issued while a left-edge op is in its decode stage, and the small build's
+  second line group keeps its bank outputs. The bound checker's
+  ``a_reads_apart`` and ``a_op_reads_held`` held in every run of row D3.
+* Rows sent early: an even row leaves after ``luma_left_done`` (luma) or
+  ``left_done`` (chroma) of the top macroblock, and no later op of either
+  macroblock of the current pair writes the left pair's even rows. The last
+  three luma rows and the last chroma row of each field still leave from
+  the top store, unless the left pair is in the last pair row.
+* Word register: between the top macroblock's pass and the bottom
+  macroblock's write no other row is collected, the one-column reload
+  (``top_bypass``) cannot occur outside the first column, and the line
+  store takes the word at its write (into the spill queue in the small
+  build).
+* Write-back: the rows of a pair column in flight are the same rows as
+  before, only in another order, so the slots by y mod 64 and y mod 32 still
+  never meet two rows. The segments of each picture row still arrive in
+  column order, the last segment of the picture is still the last row of
+  the flush pass, and the interface specification leaves the order of the
+  write-back bursts free.
+* Size: a Yosys synthesis of ``ids_dbf_emit`` alone to generic gates
+  (``read_slang``, ``synth -flatten -noabc``) gives 1,896 cells against
+  1,897 before, so the ``dbf_emit`` block does not grow. ``ids_dbf`` itself
+  was not synthesized again. Its change adds one four-input AND
+  (``left_split``) and drops one input of the AND that gives
+  ``left_here``.

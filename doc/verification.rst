@@ -577,6 +577,20 @@ checks the large build's targets on the QP 22 picture set coded with CAVLC,
 and ``test-cavlc`` reports the CAVLC unit's cycles per coefficient on x264
 streams.
 
+The deblocking stage has a budget of 60 cycles per macroblock in the large
+build and 240 in the small build (Architecture document, section 6.6). The
+trace case ``mbaff_field_budget`` of ``make test-dbf-large`` and ``make
+test-dbf-small`` holds it against the budget. It encodes an x264 MBAFF
+stream of 10 x 6 macroblocks and 8 pictures from a vertically scrolled
+``testsrc2`` woven into interlaced frames (``interlaced=1``), which x264
+codes entirely as field pairs, and fails unless the reference model's trace
+counts field macroblocks and no frame macroblock. The unit bench then runs
+every picture without stalls, compares every segment with the trace, prints
+the stream's cycles per macroblock (cycles from the start of each picture to
+its last segment, over all its macroblocks) and fails above the budget. On
+this revision it gives 54.5 and 102.2. The RTL of revision ``9663903``,
+before the split left-pair passes, gave 60.8 in the large build and failed.
+
 The figures of the full-width throughput streams, measured by ``make
 test-top-later`` on this revision, are listed below. Cycles are per
 macroblock, overall and per picture type, bytes per inter macroblock for
@@ -1430,16 +1444,6 @@ Each line gives the reason.
        in the large build, 506.4 in the small build and 818.9 reference
        bytes per inter macroblock. The 141 runs of the first part and the
        179 of the second were not repeated on this revision.
-   * - Deblocking of field-heavy MBAFF pictures
-     - The large build's deblocking stage has a budget of 60 cycles per
-       macroblock, which a picture of mostly field pairs exceeds: an x264
-       MBAFF stream of 10 x 6 macroblocks coded entirely as field pairs
-       takes 60.8 cycles per macroblock without stalls, and one of 40 x 8
-       macroblocks with 90 % field macroblocks 60.1 and 60.2 (Design Review
-       Findings, row D1). The left pair of a field pair is final only after
-       the bottom macroblock, which then passes 56 rows at one row per
-       cycle. The decoder's target of 150 cycles per macroblock is not
-       affected, and no test of the suite measures such a picture.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.

@@ -143,6 +143,7 @@ module ids_dbf
   logic                         left_here;
   logic                         ls_here;
   logic      [             1:0] left_half;
+  logic                         left_split;
   logic                         left_final;
   logic                         top_here;
   logic                         has_top;
@@ -189,12 +190,15 @@ module ids_dbf
   assign cur_y0 = mbaff ? 12'({cur.mb_y >> 1, 5'd0}) : 12'({cur.mb_y, 4'd0});
 
   // The left pair is stored by the bottom macroblock, or by the top one when
-  // the pair starts a row and the left pair ended the row above. Beside a
-  // frame pair each macroblock sends the half of the left pair it filtered.
+  // the pair starts a row and the left pair ended the row above. Each
+  // macroblock of a pair sends the part of the left pair it filtered: the
+  // upper or lower half beside a frame pair, the rows of its own parity
+  // beside a field pair.
   assign ls_here = lt_valid && (!mbaff || ((cur.mb_x == '0) ? !cur.bottom : cur.bottom));
-  assign left_here = ls_here || (lt_valid && mbaff && cur.mb_x != '0 && !cur.field);
+  assign left_here = ls_here || (lt_valid && mbaff && cur.mb_x != '0);
   assign left_half = (!mbaff || state == S_FLUSH || cur.mb_x == '0 || cur.field) ? 2'd0 :
       (cur.bottom ? 2'd2 : 2'd1);
+  assign left_split = mbaff && (state != S_FLUSH) && (cur.mb_x != '0) && cur.field;
   assign left_final = (cur.mb_x == '0) || left_done;
   assign top_here = mbaff ? (cur.bottom && pair_row != '0) : (cur.mb_y != '0);
   assign has_top = cur_field ? (pair_row != '0) : (cur_bottom || pair_row != '0);
@@ -475,6 +479,8 @@ module ids_dbf
       .mbaff          (mbaff),
       .left_here      (left_here),
       .left_half      (left_half),
+      .left_split     (left_split),
+      .left_parity    (cur.bottom),
       .left_final     (left_final),
       .luma_left_final((cur.mb_x == '0) || luma_left_done),
       .left_busy      (left_reading),

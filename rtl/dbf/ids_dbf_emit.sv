@@ -5,16 +5,18 @@
 // The left macroblock, or the left pair in MBAFF, is sent once the current
 // one has filtered its left edges, except the rows that the next macroblock
 // row can still change. Those are sent from the rows above once the current
-// macroblock or pair has filtered its top edges. Rows go out in picture
-// order, so a field pair leaves with its two macroblocks interleaved. Beside
-// a frame pair the upper half of the left pair is final after the top
-// macroblock and leaves then (left_half 1), the rest after the bottom one
-// (left_half 2). The luma rows above leave while the chroma top edges are
-// still filtered. A row is read from the banks in one cycle and taken from
-// the bank outputs in the next, because an op may read those banks after it.
-// A read is issued only when the queue has room for it. When the current
-// macroblock stores the left pair, its pass goes on to the last rows, and the
-// rows the line store keeps are handed to it as they pass.
+// macroblock or pair has filtered its top edges. Beside a frame pair the
+// upper half of the left pair is final after the top macroblock and leaves
+// then (left_half 1), the rest after the bottom one (left_half 2). Beside a
+// field pair each macroblock finishes the left pair's picture rows of its own
+// parity, so its pass takes every second row (left_split), and both passes
+// hand their last rows to the line store word. The luma rows above leave
+// while the chroma top edges are still filtered. A row is read from the banks
+// in one cycle and taken from the bank outputs in the next, because an op may
+// read those banks after it. A read is issued only when the queue has room
+// for it. When the current macroblock stores the left pair, its pass goes on
+// to the last rows, and the rows the line store keeps are handed to it as
+// they pass.
 
 module ids_dbf_emit
   import ids_pkg::*;
@@ -29,6 +31,8 @@ module ids_dbf_emit
     input  logic                       mbaff,
     input  logic                       left_here,
     input  logic          [       1:0] left_half,
+    input  logic                       left_split,
+    input  logic                       left_parity,
     input  logic                       left_final,
     input  logic                       luma_left_final,
     input  logic                       left_busy,
@@ -90,6 +94,8 @@ module ids_dbf_emit
   logic  [5:0] chroma_hi;
   logic  [5:0] chroma_end;
   logic  [5:0] luma_count;
+  logic  [5:0] chroma_count;
+  logic        collect;
 
   always_comb begin
     if (mbaff) begin
@@ -103,20 +109,22 @@ module ids_dbf_emit
       top_luma_rows   = 6'd3;
       top_chroma_rows = 6'd1;
     end
-    luma_rows   = left_last_row ? luma_full : luma_full - top_luma_rows;
-    chroma_rows = left_last_row ? chroma_full : chroma_full - top_chroma_rows;
-    luma_lo     = (left_half == 2'd2) ? 6'd16 : 6'd0;
-    luma_hi     = (left_half == 2'd1) ? 6'd16 : luma_rows;
-    chroma_lo   = (left_half == 2'd2) ? 6'd8 : 6'd0;
-    chroma_hi   = (left_half == 2'd1) ? 6'd8 : chroma_rows;
-    luma_end    = storing ? luma_full : luma_hi;
-    chroma_end  = storing ? chroma_full : chroma_hi;
-    luma_count  = luma_end - luma_lo;
+    luma_rows    = left_last_row ? luma_full : luma_full - top_luma_rows;
+    chroma_rows  = left_last_row ? chroma_full : chroma_full - top_chroma_rows;
+    luma_lo      = (left_half == 2'd2) ? 6'd16 : 6'd0;
+    luma_hi      = (left_half == 2'd1) ? 6'd16 : luma_rows;
+    chroma_lo    = (left_half == 2'd2) ? 6'd8 : 6'd0;
+    chroma_hi    = (left_half == 2'd1) ? 6'd8 : chroma_rows;
+    luma_end     = storing ? luma_full : luma_hi;
+    chroma_end   = storing ? chroma_full : chroma_hi;
+    luma_count   = left_split ? (luma_full >> 1) : luma_end - luma_lo;
+    chroma_count = left_split ? (chroma_full >> 1) : chroma_end - chroma_lo;
   end
 
   assign storing = store_here && !flushing;
+  assign collect = storing || left_split;
   assign pass_rows = (emit == EM_TOP) ? (top_luma_rows + top_chroma_rows) :
-      (luma_count + chroma_end - chroma_lo);
+      (luma_count + chroma_count);
 
   // ==========================================================================
   // Row reads
@@ -179,7 +187,7 @@ module ids_dbf_emit
       end
       mb_row = row[3:0];
     end else if (pass_row < luma_count) begin
-      row = luma_lo + pass_row;
+      row = left_split ? {pass_row[4:0], left_parity} : luma_lo + pass_row;
       if (!mbaff) {mb, mb_row} = {1'b0, row[3:0]};
       else if (left_field) {mb, mb_row} = {row[0], row[4:1]};
       else {mb, mb_row} = row[4:0];
@@ -187,10 +195,11 @@ module ids_dbf_emit
       is_plane   = PLANE_LUMA;
       is_y       = left_y0 + 12'(row);
       is_emit    = (row < luma_hi);
-      is_store   = storing && (row >= luma_full - 6'd8);
+      is_store   = collect && (row >= luma_full - 6'd8);
       is_store_n = 3'(row - (luma_full - 6'd8));
     end else begin
-      row = chroma_lo + pass_row - luma_count;
+      row = pass_row - luma_count;
+      row = left_split ? {row[4:0], left_parity} : chroma_lo + row;
       if (!mbaff) {mb, mb_row} = {2'b00, row[2:0]};
       else if (left_field) {mb, mb_row} = {row[0], 1'b0, row[3:1]};
       else {mb, mb_row} = {row[3], 1'b0, row[2:0]};
@@ -198,7 +207,7 @@ module ids_dbf_emit
       is_plane   = PLANE_CHROMA;
       is_y       = {1'b0, left_y0[11:1]} + 12'(row);
       is_emit    = (row < chroma_hi);
-      is_store   = storing && (row >= chroma_full - 6'd4);
+      is_store   = collect && (row >= chroma_full - 6'd4);
       is_store_n = 3'(row - (chroma_full - 6'd4));
     end
     row_mb = mb;

@@ -714,12 +714,14 @@ int main(int argc, char **argv) {
     ctx->assertOn(true);
 
     int         small = 0, trace_w = 0, trace_h = 0;
+    double      budget = 0.0;
     const char *trace = nullptr;
     for (int k = 1; k < argc; ++k) {
         if (!std::strcmp(argv[k], "+small")) small = 1;
         if (!std::strncmp(argv[k], "+trace=", 7)) trace = argv[k] + 7;
         if (!std::strncmp(argv[k], "+width=", 7)) trace_w = std::atoi(argv[k] + 7);
         if (!std::strncmp(argv[k], "+height=", 8)) trace_h = std::atoi(argv[k] + 8);
+        if (!std::strncmp(argv[k], "+budget=", 8)) budget = std::atof(argv[k] + 8);
     }
     rng.seed(small ? 0x5d1 : 0x6e3);
     int max_w = small ? 16 : 256;
@@ -770,9 +772,13 @@ int main(int argc, char **argv) {
     for (int k = 0; k < 300; ++k) bench.step(false);
     bench.reset(3);
 
-    long total = 0;
+    // With a budget every picture runs without stalls, and the stream's
+    // cycles per macroblock are held against it
+    long     total = 0;
+    long     budget_mbs = 0;
+    uint64_t budget_cycles = 0;
     for (size_t p = 0; p < pics.size(); ++p) {
-        bench.stall_pct = (p % 3 == 2) ? 0 : 30;
+        bench.stall_pct = (budget > 0.0 || p % 3 == 2) ? 0 : 30;
         bench.load(*pics[p]);
         uint64_t start = bench.cycles;
         uint64_t limit = bench.cycles + 300 * pics[p]->mbs.size() + 2000;
@@ -784,10 +790,23 @@ int main(int argc, char **argv) {
             break;
         }
         total += bench.segs;
+        budget_mbs += long(pics[p]->mbs.size());
+        budget_cycles += bench.cycles - start;
         std::printf("picture %zu: %dx%d MBs, stalls %d%%, %.1f cycles per MB\n", p, pics[p]->w, pics[p]->h,
                     bench.stall_pct, double(bench.cycles - start) / double(pics[p]->mbs.size()));
     }
     for (int k = 0; k < 50; ++k) bench.step(true);
+    if (budget > 0.0) {
+        double per_mb = budget_mbs ? double(budget_cycles) / double(budget_mbs) : 0.0;
+        std::printf("budget: %ld MBs, %.1f cycles per MB without stalls, budget %.1f\n", budget_mbs, per_mb, budget);
+        if (budget_mbs == 0) {
+            std::printf("ERROR: no picture completed, so the budget cannot be checked\n");
+            ++bench.errors;
+        } else if (per_mb > budget) {
+            std::printf("ERROR: %.1f cycles per MB exceed the budget of %.1f\n", per_mb, budget);
+            ++bench.errors;
+        }
+    }
 
     bench.top->final();
     std::printf("tb_dbf %s: %zu pictures, %ld segments, %llu cycles, %d errors\n", small ? "small" : "large",

@@ -16,8 +16,11 @@ for tool in ffmpeg "$model" "$sg"; do
   command -v "$tool" >/dev/null || { echo "trace_test: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
 done
 
-# name | lavfi source | width x height in macroblocks | frames | x264 options | edit file | required counts
-# The required counts name trace statistics that must not be zero.
+# name | lavfi source | width x height in macroblocks | frames | x264 options | edit file | required counts | budget
+# The required counts name trace statistics that must not be zero, or with
+# no_ in front, that must be zero. A row marked budget runs without stalls
+# and fails when the stream's cycles per macroblock exceed the stage budget
+# of the build (60 large, 240 small).
 # Interleaving two frames into one makes moving areas look interlaced, so
 # x264 codes them as field pairs beside frame pairs of the still background.
 mix="testsrc2=size=160x96:rate=50[a];testsrc=size=64x96:rate=50,scroll=h=0.05:v=0.03[b];[a][b]overlay=48:0"
@@ -28,7 +31,10 @@ cases=(
   "mbaff_idc2_cabac|$mix,tinterlace=interleave_top|10x6|8|-coder 1 -qp 32 -bf 2 -refs 3 -x264-params interlaced=1:slices=3:b-adapt=0|deblock2|field beside idc2"
   "mbaff_modes_cavlc|life=s=128x128:mold=10:r=50:ratio=0.5:seed=7,tinterlace=interleave_top|8x8|8|-coder 0 -qp 34 -bf 1 -refs 2 -x264-params interlaced=1:slices=4:b-adapt=0|deblock_slices|field idc2"
   "progressive_cabac_b|testsrc2=size=176x144|11x9|6|-coder 1 -qp 28 -bf 2 -refs 2 -x264-params b-adapt=0:slices=2||"
+  "mbaff_field_budget|testsrc2=size=160x96:rate=50,scroll=v=0.2:h=0.05,tinterlace=interleave_top|10x6|8|-coder 1 -qp 26 -bf 0 -refs 3 -x264-params interlaced=1||field no_frame|budget"
 )
+budget=60
+[ "$build" = "+small" ] && budget=240
 
 declare -A stat_key=([field]=field [frame]=frame [beside]="other kind" [under_field]="frame under field" [under_frame]="field under frame"
   [idc2]="idc 2 pair edges" [parity]="parity-decided edges")
@@ -36,7 +42,7 @@ declare -A stat_key=([field]=field [frame]=frame [beside]="other kind" [under_fi
 pass=0
 fail=0
 for c in "${cases[@]}"; do
-  IFS='|' read -r name src size frames opts edit required <<< "$c"
+  IFS='|' read -r name src size frames opts edit required measure <<< "$c"
   s=$work/$name
   w=${size%x*}
   h=${size#*x}
@@ -50,17 +56,34 @@ for c in "${cases[@]}"; do
     fail=$((fail + 1))
     continue
   fi
-  if ! "$tb" $build +trace="$s.trace" +width="$w" +height="$h" > "$s.log" 2>&1; then
+  budget_arg=""
+  [ "$measure" = "budget" ] && budget_arg="+budget=$budget"
+  # shellcheck disable=SC2086
+  if ! "$tb" $build $budget_arg +trace="$s.trace" +width="$w" +height="$h" > "$s.log" 2>&1; then
     echo "FAIL $name (see $s.log)"
     grep -m 5 ERROR "$s.log"
+    grep '^budget:' "$s.log"
     fail=$((fail + 1))
     continue
   fi
   stats=$(grep '^trace:' "$s.log")
+  if [ -n "$budget_arg" ]; then
+    if ! grep -q '^budget:' "$s.log"; then
+      echo "FAIL $name (no budget figure in $s.log)"
+      fail=$((fail + 1))
+      continue
+    fi
+    stats="$stats; $(grep '^budget:' "$s.log")"
+  fi
   missing=""
   for r in $required; do
-    n=$(sed -n "s/.*[ (]\([0-9]*\) ${stat_key[$r]}.*/\1/p; s/.*${stat_key[$r]} \([0-9]*\).*/\1/p" <<< "$stats" | head -1)
-    [ -z "$n" ] || [ "$n" -eq 0 ] && missing="$missing $r"
+    key=${r#no_}
+    n=$(sed -n "s/.*[ (]\([0-9]*\) ${stat_key[$key]}.*/\1/p; s/.*${stat_key[$key]} \([0-9]*\).*/\1/p" <<< "$stats" | head -1)
+    if [ "$key" != "$r" ]; then
+      { [ -z "$n" ] || [ "$n" -ne 0 ]; } && missing="$missing $r"
+    else
+      { [ -z "$n" ] || [ "$n" -eq 0 ]; } && missing="$missing $r"
+    fi
   done
   if [ -n "$missing" ]; then
     echo "FAIL $name (no case of:$missing) $stats"

@@ -1408,7 +1408,29 @@ Each line gives the reason.
        ``ids_cmd_fetch``. Its one run on this machine passed all 3,544
        partitions in 34 minutes of process time. An earlier form of the
        proof that matched ``cur_valid`` and ``cur_ref`` by name failed on
-       those two nets, as a mutated net must. M13 has no proof.
+       those two nets, as a mutated net must. M13 changes the reset value
+       of ``err_trunc``, an output of ``ids_bsr_exp``, so it is compared at
+       the ports of ``ids_bsr``, where its readers are. ``make
+       mutant-proofs`` flattens both copies of ``ids_bsr``, matches every
+       net by name except ``err_trunc`` and its three aliases, and proves
+       all 12,344 matched nets equal with Yosys ``equiv_simple`` and
+       ``equiv_induct``. Outputs and registers are among them, so M13 is
+       equivalent at the unit's ports. The run took about 80 seconds of
+       processor time. Two controls were run with the same script and the
+       same unmatched nets. A copy whose ``ack`` resets to 1 left
+       ``u_exp.ack`` unproven. A copy that writes 1 to ``err_trunc`` with
+       ``ack`` left three nets of its readers unproven (``u_hdr.rd_error``,
+       ``u_pwt.write_ok`` and ``u_pwt.err_trunc``). eqy was not used for
+       M13, because its sat strategy passed a copy of ``ids_bsr_exp`` alone
+       whose ``err_trunc`` output resets to 1, which ABC's ``dprove``
+       showed to differ one cycle after reset. For the partition of that
+       register the strategy's SAT problem had no solution from the second
+       step on, so the partition was checked for one step only. Whether
+       partitions of the M15 proof that hold a register were checked the
+       same way was not examined. The flow of M13, run by hand on M15 with
+       ``cur_valid`` left unmatched, proved all 13,771 matched nets of
+       ``ids_cmd`` equal in 3 minutes, but the M15 row and ``make
+       mutant-proofs`` still use eqy for it.
    * - Harness seed sweep
      - On an earlier revision the B, direct, weighting and MBAFF rows of the
        full and later sets ran at harness seeds 2 to 6 on their own build,
@@ -1476,12 +1498,23 @@ Each line gives the reason.
      - The read limit of ``ids_axi_rd`` and the ``ids_ref_miss`` fill
        properties are proved to depth 12 only, the release order of the
        reference cache data stage to depth 16 only, and the slice markers of
-       ``ids_mbp_out`` to depth 12 only (section 9).
-   * - Proofs not written
-     - ``ids_mbp_ctl`` sends a marker with every bank release, and only once
-       the engine holds no result and no marker is pending. No proof covers
-       this. The ``ids_mbp_out`` and ``ids_mci`` proofs assume it, and
-       ``ids_mbp_out_chk`` checks the second half in simulation.
+       ``ids_mbp_out`` to depth 12 only (section 9). None of the four was
+       made unbounded. A further PDR run of the slice markers reached frame 10
+       and stopped at its time-out of 300 seconds, and the other three were
+       not tried again. With about a minute of processor time left for new
+       proofs in ``make formal``, an unbounded proof would need invariants
+       on the modules' internal state, which a harness written from the
+       ports cannot state.
+   * - Sequencer marker proof
+     - ``mbp_ctl.sby`` proves the marker and release rule of
+       ``ids_mbp_ctl`` without a bound, but only in pictures of up to
+       2 x 2 macroblocks and against models of the engine and of
+       ``ids_mbp_out`` (section 9). That ``ids_mbp`` forms the sequencer's
+       idle input from exactly the engine's idle output, its result register
+       and the marker of ``ids_mbp_out`` is checked by ``ids_mbp_ctl_chk``
+       in simulation only. A second picture end after the picture end, which
+       the sequencer takes without a marker, is not described in the
+       architecture document.
 
 9. Formal proofs
 ================
@@ -1595,6 +1628,23 @@ The property sets, their sizes and their proof methods are listed below.
        taken. Resets at any time.
      - one module, no parameters
      - bounded, depth 12
+   * - ``mbp_ctl.sby`` (``markers``)
+     - ``ids_mbp_ctl`` sends a marker in the cycle after it takes a slice
+       start while a slice is live or the picture end of the current
+       picture, and at no other time. Exactly the markers that close a live
+       slice come with a release, and the release and the marker carry that
+       slice's bank. Only the marker of the picture end carries
+       ``pic_last``. A marker leaves only once every job taken before it has
+       left the engine's result register and no marker is held in
+       ``ids_mbp_out``. Resets at any time.
+     - pictures of up to 2 x 2 macroblocks, engine of up to two jobs
+     - unbounded, PDR
+   * - ``mbp_ctl.sby`` (``reach``)
+     - Cover check of the ``markers`` harness. A release after a job, a
+       release with the last marker, a last marker alone, a second marker
+       and a picture end after the last marker are each reached.
+     - as ``markers``
+     - cover, depth 32
 
 In the read path proofs the responses come only for IDs that are open at the
 subordinate, with any order, interleaving and last flag. All five clients
@@ -1645,6 +1695,58 @@ markers and backpressure on all five outputs are unconstrained, except that
 is pending, and every partition of an inter result predicts from a list or
 is concealed, so that it cannot be taken for a marker. ``ids_mbp_out_chk``
 checks both assumptions and the properties in simulation, for every marker.
+The ``mbp_ctl.sby`` proof gives the first assumption from the sequencer's
+side.
+
+The ``mbp_ctl.sby`` harness drives ``ids_mbp_ctl`` at its ports and was
+written from the architecture document (sections 4.2 and 4.5) and the
+module's port list, without its body. The motion engine is modelled as
+holding up to two jobs. It moves one at a time into its result register,
+from which ``ids_mbp_out`` takes it at any time, and it reports idle only
+while it holds no job. ``ids_mbp_out`` holds a marker from the cycle after
+it arrives until it leaves, at any time, or passes it on at once. The idle
+input of ``ids_mbp_ctl`` is formed from these as ``ids_mbp`` forms it: engine
+idle, result register empty and no marker being sent or held. Tokens hold
+while they wait and come only between a picture start and the picture end,
+in any order of kinds and with any header and macroblock fields. The
+parameters, the DPB table and the current slot hold through a picture, and a
+picture start comes only outside a picture. Further picture ends may follow
+the picture end until the next picture start. The first form of the harness
+did not allow them, and its checker failed in ``make test-mbp`` (small build,
+seed 8): after a record past the last macroblock of a picture, the sequencer
+took a second picture end in the cycle after the first and sent no marker
+for it. The architecture document does not describe that case. The proof
+now admits such picture ends and shows that they get no marker and no
+release.
+
+The checker ``ids_mbp_ctl_chk`` is bound in ``ids_mbp``, so it runs in the
+``ids_mbp`` unit test and in every top-level test. It asserts the properties
+of the ``markers`` task against the real engine and ``ids_mbp_out``, with a
+count of jobs taken less results taken in place of the engine model. It also
+asserts every assumption of the harness: tokens hold while they wait and
+come only in a picture or as a further picture end, no picture start comes
+inside a picture, the parameters hold through a picture, the engine reports
+idle with an empty result register only when it holds no job, a result is
+offered only for a job taken, and ``ids_mbp_out`` raises its marker busy
+flag only after a marker.
+
+Three faults were made at the ports in copies of the harness, because the
+verifier does not read the module body, and run as bounded checks of depth
+40, because no marker of the harness comes before step 27. Driving the sequencer's idle input from
+the engine's idle output alone failed ``p_marker_drained`` at step 27.
+Delaying the marker by a cycle failed ``p_marker_owed`` at step 27, and
+inverting the released bank failed ``p_release_bank`` at step 27.
+
+``make formal FORMAL_SBY=mbp_ctl.sby JOBS=3`` passed both tasks on a loaded
+machine: ``markers`` in 73 seconds of processor time (90 seconds of wall
+time) and ``reach`` in 31 (37 of wall time), so the proof adds under two
+processor-minutes to ``make formal``. The other 15 tasks were not run
+again, because none of their files changed. With the checker, ``make
+test-mbp`` passed every run of both builds and all 20 reference model
+traces, and seven top-level rows of the large build passed
+(``ippp-ref1``, ``slices``, ``trunc-p-1920-large``, ``reset-hard``,
+``reset-soft``, ``bframes-spatial`` and ``mbaff-cabac-spatial``, run by
+``dv/tests/run_top.sh --only``). No other top-level row was run with it.
 
 The three checkers were added to ``dv/checkers/checkers.f`` and to the unit
 tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. A copy of the RTL whose
@@ -1705,7 +1807,9 @@ bytes per inter macroblock as before (123.6 and 730.2 in the large build,
 change.
 
 Every proof except the read limit and the miss table was run against planted
-faults on copies of the RTL. The faults that were caught are listed below.
+faults on copies of the RTL, and the sequencer marker proof against faults
+at the ports of ``ids_mbp_ctl`` in copies of its harness. The faults that
+were caught are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1755,6 +1859,15 @@ faults on copies of the RTL. The faults that were caught are listed below.
    * - ``mbp_out.sby``
      - result taken while a marker is pending
      - ``p_marker_before``, step 7
+   * - ``mbp_ctl.sby`` (``markers``, as a bounded check)
+     - idle input of the sequencer driven from the engine's idle output alone
+     - ``p_marker_drained``, step 27
+   * - ``mbp_ctl.sby`` (``markers``, as a bounded check)
+     - marker delayed by a cycle
+     - ``p_marker_owed``, step 27
+   * - ``mbp_ctl.sby`` (``markers``, as a bounded check)
+     - released bank inverted
+     - ``p_release_bank``, step 27
 
 The three ``tag`` faults were caught by the same harness run as a bounded
 check of depth 12, because the k-induction base case of depth 3 is too short

@@ -32,6 +32,7 @@ dv/checkers/ids_itq_idct4_chk.sv
 dv/checkers/ids_itq_idct8_chk.sv
 dv/checkers/ids_itq_idct8_1d_chk.sv
 dv/checkers/ids_mbp_chk.sv
+dv/checkers/ids_mbp_ctl_chk.sv
 dv/checkers/ids_mbp_bind.sv
 dv/checkers/ids_mbp_out_chk.sv
 dv/checkers/ids_line_store_chk.sv

@@ -45,6 +45,27 @@ bind ids_mbp ids_mbp_chk #(
     .marker_busy   (marker_busy)
 );
 
+bind ids_mbp ids_mbp_ctl_chk u_mbp_ctl_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pic_start    (pic.start),
+    .params       (pic.params),
+    .tok_valid    (tok_valid),
+    .tok_ready    (tok_ready),
+    .tok          (tok),
+    .job_valid    (job_valid),
+    .job_ready    (job_ready),
+    .engine_idle  (eng_idle),
+    .res_valid    (res_valid),
+    .res_ready    (res_ready),
+    .release_valid(release_valid),
+    .release_bank (release_bank),
+    .marker_valid (marker_valid),
+    .marker_bank  (marker_bank),
+    .marker_last  (marker_last),
+    .marker_busy  (marker_busy)
+);
+
 bind ids_mbp ids_rd_if_chk u_mbp_col_rd_chk (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -28,8 +28,8 @@ mutants:
 	    exit (failed + broken > 0) \
 	  }' $(MUTANT_TABLE) $(MUTANT_RESULTS)
 
-# Equivalence proofs of the survivors whose waiver names eqy. They take long
-# on a loaded machine, so they run here and not in CI.
+# Equivalence proofs of the survivors whose waiver names eqy or equiv_make.
+# They take long on a loaded machine, so they run here and not in CI.
 mutant-proofs:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/prove.sh \
-	  $$(awk -F'\t' '$$1 ~ /^M/ && $$10 ~ /eqy/ { print $$1 }' $(MUTANT_TABLE))
+	  $$(awk -F'\t' '$$1 ~ /^M/ && $$10 ~ /eqy|equiv_make/ { print $$1 }' $(MUTANT_TABLE))

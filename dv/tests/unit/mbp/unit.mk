@@ -11,7 +11,7 @@ MBP_SRC   := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv rtl/if/ids_
              rtl/common/ids_line_store.sv \
              $(shell cat rtl/mbp/mbp.f) dv/checkers/ids_rd_if_chk.sv dv/checkers/ids_wr_if_chk.sv \
              dv/checkers/ids_mbp_chk.sv dv/checkers/ids_mbp_bind.sv dv/checkers/ids_line_store_chk.sv \
-             dv/checkers/ids_mbp_out_chk.sv \
+             dv/checkers/ids_mbp_out_chk.sv dv/checkers/ids_mbp_ctl_chk.sv \
              $(MBP_DIR)/ids_spill_model.sv \
              $(MBP_DIR)/ids_mbp_tb.sv
 MBP_CPP   := $(MBP_DIR)/tb_mbp.cpp $(MBP_DIR)/mbp_model.cpp

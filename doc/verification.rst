@@ -1702,8 +1702,8 @@ The ``mbp_ctl.sby`` harness drives ``ids_mbp_ctl`` at its ports and was
 written from the architecture document (sections 4.2 and 4.5) and the
 module's port list, without its body. The motion engine is modelled as
 holding up to two jobs. It moves one at a time into its result register,
-from which ``ids_mbp_out`` takes it at any time, and it reports idle only
-while it holds no job. ``ids_mbp_out`` holds a marker from the cycle after
+from which ``ids_mbp_out`` takes it at any time. With its result register
+empty, it reports idle only while it holds no job. ``ids_mbp_out`` holds a marker from the cycle after
 it arrives until it leaves, at any time, or passes it on at once. The idle
 input of ``ids_mbp_ctl`` is formed from these as ``ids_mbp`` forms it: engine
 idle, result register empty and no marker being sent or held. Tokens hold
@@ -1738,15 +1738,20 @@ Delaying the marker by a cycle failed ``p_marker_owed`` at step 27, and
 inverting the released bank failed ``p_release_bank`` at step 27.
 
 ``make formal FORMAL_SBY=mbp_ctl.sby JOBS=3`` passed both tasks on a loaded
-machine: ``markers`` in 73 seconds of processor time (90 seconds of wall
-time) and ``reach`` in 31 (37 of wall time), so the proof adds under two
+machine: ``markers`` in 72 seconds of processor time (73 seconds of wall
+time) and ``reach`` in 31 (31 of wall time), so the proof adds under two
 processor-minutes to ``make formal``. The other 15 tasks were not run
 again, because none of their files changed. With the checker, ``make
 test-mbp`` passed every run of both builds and all 20 reference model
-traces, and seven top-level rows of the large build passed
-(``ippp-ref1``, ``slices``, ``trunc-p-1920-large``, ``reset-hard``,
-``reset-soft``, ``bframes-spatial`` and ``mbaff-cabac-spatial``, run by
-``dv/tests/run_top.sh --only``). No other top-level row was run with it.
+traces. Thirteen top-level rows passed with it, run by
+``dv/tests/run_top.sh --only``: ``ippp-ref1``, ``slices``,
+``trunc-p-1920-large``, ``reset-hard``, ``reset-soft``, ``bframes-spatial``
+and ``mbaff-cabac-spatial`` on the large build, and ``ippp-ref3``,
+``trunc-p-256``, ``trunc-i-1920``, ``spill-reset-hard``,
+``reset-hard-small`` and ``mbaff-cavlc-temporal`` on the small build. So
+did the 47 damaged-stream rows (``dmg-*``, ``sg-conceal-*``, ``sg-trunc-*``
+and ``sg-cabac-slice-drop``, each on the build its row names), after ``make
+streams-check``. No other top-level row was run with it.
 
 The three checkers were added to ``dv/checkers/checkers.f`` and to the unit
 tests of ``ids_ref``, ``ids_mci`` and ``ids_mbp``. A copy of the RTL whose

@@ -85,7 +85,8 @@ module ids_mbp_ctl_formal
   // Motion engine and its result register
   // ==========================================================================
   // The engine holds up to ENGINE_MAX jobs, moves one at a time into its
-  // result register, and ids_mbp_out takes the result at any time.
+  // result register, and ids_mbp_out takes the result at any time. With its
+  // result register empty, the engine reports idle only when it holds no job.
   logic [COUNT_W-1:0] in_engine;
   logic               res_valid;
   logic               job_take;
@@ -165,7 +166,7 @@ module ids_mbp_ctl_formal
       e_width : assume (params.width_mbs >= 1 && params.width_mbs <= MAX_WIDTH);
       e_height : assume (params.height_mbs >= 1 && params.height_mbs <= MAX_HEIGHT);
       e_engine_full : assume (!(job_ready && in_engine == COUNT_W'(ENGINE_MAX)));
-      e_engine_idle : assume (!engine_idle || in_engine == '0);
+      e_engine_idle : assume (!(engine_idle && !res_valid) || in_engine == '0);
     end
   end
 

@@ -1508,7 +1508,7 @@ Each line gives the reason.
    * - Sequencer marker proof
      - ``mbp_ctl.sby`` proves the marker and release rule of
        ``ids_mbp_ctl`` without a bound, but only in pictures of up to
-       2 x 2 macroblocks and against models of the engine and of
+       4 x 4 macroblocks and against models of the engine and of
        ``ids_mbp_out`` (section 9). That ``ids_mbp`` forms the sequencer's
        idle input from exactly the engine's idle output, its result register
        and the marker of ``ids_mbp_out`` is checked by ``ids_mbp_ctl_chk``
@@ -1637,7 +1637,7 @@ The property sets, their sizes and their proof methods are listed below.
        ``pic_last``. A marker leaves only once every job taken before it has
        left the engine's result register and no marker is held in
        ``ids_mbp_out``. Resets at any time.
-     - pictures of up to 2 x 2 macroblocks, engine of up to two jobs
+     - pictures of up to 4 x 4 macroblocks, engine of up to three jobs
      - unbounded, PDR
    * - ``mbp_ctl.sby`` (``reach``)
      - Cover check of the ``markers`` harness. A release after a job, a
@@ -1701,7 +1701,7 @@ side.
 The ``mbp_ctl.sby`` harness drives ``ids_mbp_ctl`` at its ports and was
 written from the architecture document (sections 4.2 and 4.5) and the
 module's port list, without its body. The motion engine is modelled as
-holding up to two jobs. It moves one at a time into its result register,
+holding up to three jobs. It moves one at a time into its result register,
 from which ``ids_mbp_out`` takes it at any time. With its result register
 empty, it reports idle only while it holds no job. ``ids_mbp_out`` holds a marker from the cycle after
 it arrives until it leaves, at any time, or passes it on at once. The idle
@@ -1738,7 +1738,7 @@ Delaying the marker by a cycle failed ``p_marker_owed`` at step 27, and
 inverting the released bank failed ``p_release_bank`` at step 27.
 
 ``make formal FORMAL_SBY=mbp_ctl.sby JOBS=3`` passed both tasks on a loaded
-machine: ``markers`` in 72 seconds of processor time (73 seconds of wall
+machine: ``markers`` in 64 seconds of processor time (65 seconds of wall
 time) and ``reach`` in 31 (31 of wall time), so the proof adds under two
 processor-minutes to ``make formal``. The other 15 tasks were not run
 again, because none of their files changed. With the checker, ``make

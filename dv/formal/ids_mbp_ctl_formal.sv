@@ -6,9 +6,9 @@ module ids_mbp_ctl_formal
   import ids_pkg::*;
   import ids_mbp_pkg::*;
 #(
-    parameter int unsigned MAX_WIDTH  = 2,
-    parameter int unsigned MAX_HEIGHT = 2,
-    parameter int unsigned ENGINE_MAX = 2
+    parameter int unsigned MAX_WIDTH  = 4,
+    parameter int unsigned MAX_HEIGHT = 4,
+    parameter int unsigned ENGINE_MAX = 3
 ) (
     input logic clk,
     input logic reset_request,

@@ -1,7 +1,7 @@
 # ============================================================================
 # mbp_ctl.sby : ids_mbp_ctl slice markers and bank releases
 # ============================================================================
-# Pictures of up to 2 x 2 macroblocks, an engine that holds up to two jobs.
+# Pictures of up to 4 x 4 macroblocks, an engine that holds up to three jobs.
 # The markers task is an unbounded proof by PDR. The reach task shows within
 # 32 cycles a release after a job, a release with the last marker, a last
 # marker alone, a second marker and a picture end after the last marker, so
@@ -22,7 +22,7 @@ markers: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -G MAX_WIDTH=2 -G MAX_HEIGHT=2 -G ENGINE_MAX=2 --top ids_mbp_ctl_formal ids_pkg.sv ids_mbp_pkg.sv ids_mbp_conceal.sv ids_mbp_ctl.sv ids_mbp_ctl_formal.sv
+read_slang -G MAX_WIDTH=4 -G MAX_HEIGHT=4 -G ENGINE_MAX=3 --top ids_mbp_ctl_formal ids_pkg.sv ids_mbp_pkg.sv ids_mbp_conceal.sv ids_mbp_ctl.sv ids_mbp_ctl_formal.sv
 prep -top ids_mbp_ctl_formal
 
 [files]

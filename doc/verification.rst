@@ -1499,12 +1499,12 @@ Each line gives the reason.
        properties are proved to depth 12 only, the release order of the
        reference cache data stage to depth 16 only, and the slice markers of
        ``ids_mbp_out`` to depth 12 only (section 9). None of the four was
-       made unbounded. A further PDR run of the slice markers reached frame 10
-       and stopped at its time-out of 300 seconds, and the other three were
-       not tried again. With about a minute of processor time left for new
-       proofs in ``make formal``, an unbounded proof would need invariants
-       on the modules' internal state, which a harness written from the
-       ports cannot state.
+       made unbounded. A further PDR run of the slice markers reached frame
+       10 and stopped at its time-out of 300 seconds, and the other three
+       were not tried again. PDR runs of several minutes each do not fit the
+       processor time aim of the CI run (section 11), and k-induction would
+       need invariants on the modules' internal state, which a harness
+       written from the ports cannot state.
    * - Sequencer marker proof
      - ``mbp_ctl.sby`` proves the marker and release rule of
        ``ids_mbp_ctl`` without a bound, but only in pictures of up to

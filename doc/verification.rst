@@ -1480,13 +1480,7 @@ Each line gives the reason.
        took 4 minutes on eight cores: every unit's unmutated test had passed
        in ``make test``, 31 rows were killed, and M13 and M15 survived and
        are the two waivers, each equivalent for the reason in its row.
-       ``make mutant-proofs`` proves M15 equivalent with eqy: the variables
-       of the ``always_comb`` block around the mutated line are left
-       unmatched, so the proof holds at every register and output of
-       ``ids_cmd_fetch``. Its one run on this machine passed all 3,544
-       partitions in 34 minutes of process time. An earlier form of the
-       proof that matched ``cur_valid`` and ``cur_ref`` by name failed on
-       those two nets, as a mutated net must. M13 changes the reset value
+       M13 changes the reset value
        of ``err_trunc``, an output of ``ids_bsr_exp``, so it is compared at
        the ports of ``ids_bsr``, where its readers are. ``make
        mutant-proofs`` flattens both copies of ``ids_bsr``, matches every
@@ -1503,12 +1497,12 @@ Each line gives the reason.
        whose ``err_trunc`` output resets to 1, which ABC's ``dprove``
        showed to differ one cycle after reset. For the partition of that
        register the strategy's SAT problem had no solution from the second
-       step on, so the partition was checked for one step only. Whether
-       partitions of the M15 proof that hold a register were checked the
-       same way was not examined. The flow of M13, run by hand on M15 with
-       ``cur_valid`` left unmatched, proved all 13,771 matched nets of
-       ``ids_cmd`` equal in 3 minutes, but the M15 row and ``make
-       mutant-proofs`` still use eqy for it.
+       step on, so the partition was checked for one step only. M15 is
+       therefore proved the same way as M13, at the ports of ``ids_cmd``
+       with ``u_fetch.cur_valid`` left unmatched: ``make mutant-proofs``
+       (``dv/mutants/prove.sh M15``) proved every matched net of the unit
+       equal in about 3 minutes on this revision. Its earlier eqy proof,
+       which passed 3,544 partitions, is no longer used.
    * - Harness seed sweep
      - On an earlier revision the B, direct, weighting and MBAFF rows of the
        full and later sets ran at harness seeds 2 to 6 on their own build,

@@ -152,11 +152,13 @@ module ids_dbf_chk
   // ==========================================================================
   logic [MB_X_W-1:0] prev_x;
   logic [MB_Y_W-1:0] prev_y;
+  logic              prev_field;
 
   always_ff @(posedge clk) begin
     if (start_mb) begin
-      prev_x <= rx_info.mb_x;
-      prev_y <= rx_info.mb_y;
+      prev_x     <= rx_info.mb_x;
+      prev_y     <= rx_info.mb_y;
+      prev_field <= rx_info.field;
     end
   end
 
@@ -182,6 +184,12 @@ module ids_dbf_chk
   a_pair_bottom_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_mb && mbaff |-> rx_info.bottom == rx_info.mb_y[0]);
+
+  // The two macroblocks of a pair each send their part of the left pair by
+  // the pair's field flag, so they must carry the same flag
+  a_pair_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_mb && !first_mb && mbaff && rx_info.bottom |-> rx_info.field == prev_field);
 
   // ==========================================================================
   // Edge pipeline

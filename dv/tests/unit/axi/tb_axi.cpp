@@ -2,6 +2,7 @@
 // tb_axi.cpp : ids_axi unit test, random AXI memory and random clients
 // ============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -570,7 +571,11 @@ struct PixelSource {
   // Segments in the order a deblocking filter releases them: the bottom rows
   // of an MB row wait until the MB below has been filtered. In MBAFF a pair
   // column leaves as 32 luma and 16 chroma rows, the last six and two of
-  // them once the pair below has been filtered.
+  // them once the pair below has been filtered. Beside a frame pair the
+  // upper half of the left pair leaves before the lower half, and beside a
+  // field pair its even rows leave before its odd rows. A pair that starts a
+  // row, and the last pair of the picture, send the left pair in picture
+  // order.
   void make(int width, int height, bool mbaff) {
     pic = Picture();
     pic.width = width;
@@ -586,22 +591,36 @@ struct PixelSource {
     };
     if (mbaff) {
       int rows = height / 2;
-      auto left = [&](int x, int r) {
+      // kind 0: picture order, 1: beside a frame pair, 2: beside a field pair
+      auto left = [&](int x, int r, int kind) {
         bool last = r == rows - 1;
-        for (int y = 32 * r; y < 32 * r + (last ? 32 : 26); y++) add(false, x, y);
-        for (int y = 16 * r; y < 16 * r + (last ? 16 : 14); y++) add(true, x, y);
+        int luma_end = 32 * r + (last ? 32 : 26);
+        int chroma_end = 16 * r + (last ? 16 : 14);
+        auto part = [&](int luma_lo, int luma_hi, int chroma_lo, int chroma_hi, int step) {
+          for (int y = luma_lo; y < std::min(luma_hi, luma_end); y += step) add(false, x, y);
+          for (int y = chroma_lo; y < std::min(chroma_hi, chroma_end); y += step) add(true, x, y);
+        };
+        if (kind == 1) {
+          part(32 * r, 32 * r + 16, 16 * r, 16 * r + 8, 1);
+          part(32 * r + 16, luma_end, 16 * r + 8, chroma_end, 1);
+        } else if (kind == 2) {
+          part(32 * r, luma_end, 16 * r, chroma_end, 2);
+          part(32 * r + 1, luma_end, 16 * r + 1, chroma_end, 2);
+        } else {
+          part(32 * r, luma_end, 16 * r, chroma_end, 1);
+        }
       };
       for (int r = 0; r < rows; r++) {
         for (int x = 0; x < width; x++) {
-          if (x > 0) left(x - 1, r);
-          else if (r > 0) left(width - 1, r - 1);
+          if (x > 0) left(x - 1, r, 1 + static_cast<int>(rng.below(2)));
+          else if (r > 0) left(width - 1, r - 1, 0);
           if (r > 0) {
             for (int y = 32 * r - 6; y < 32 * r; y++) add(false, x, y);
             for (int y = 16 * r - 2; y < 16 * r; y++) add(true, x, y);
           }
         }
       }
-      left(width - 1, rows - 1);
+      left(width - 1, rows - 1, 0);
     } else {
       auto deferred = [&](int x, int r) {
         for (int y = 16 * r + 13; y < 16 * r + 16; y++) add(false, x, y);

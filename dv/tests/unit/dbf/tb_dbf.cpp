@@ -314,6 +314,8 @@ struct TraceMb {
 struct TraceStats {
     long pictures = 0, mbs = 0, field_mbs = 0, frame_mbs = 0, mixed_left = 0, frame_under_field = 0,
          field_under_frame = 0, parity_edges = 0, idc2_pair_edges = 0;
+    // Field pairs past the first column, whose left pair leaves by parity
+    long split = 0, split_frame = 0, split_intra = 0, split_slice = 0, split_last = 0;
 };
 
 int chroma_offset_of(const std::vector<TraceMb> &mbs, bool cr) {
@@ -514,6 +516,13 @@ bool read_trace(const char *path, int w, int h, std::vector<std::unique_ptr<Pict
                 if (above && !above->field && m.field) ++st.field_under_frame;
                 if (m.idc == 2 && ((left && left->slice != m.slice) || (above && above->slice != m.slice)))
                     ++st.idc2_pair_edges;
+                if (!left || !m.field) continue;
+                const MbPar &bottom = pic->mbs[m.addr + 1];
+                ++st.split;
+                st.split_frame += !left->field;
+                st.split_intra += m.intra && !bottom.intra;
+                st.split_slice += left->slice != m.slice;
+                st.split_last += m.y + 2 >= pic->h;
             }
             for (const MbPar &m : pic->mbs) {
                 if (!m.field) continue;
@@ -553,12 +562,14 @@ struct Bench {
     Picture                                 *pic = nullptr;
     std::map<SegKey, std::vector<uint8_t>>   expect;
     long                                     segs = 0;
+    long                                     odd_segs = 0;
     bool                                     saw_last = false;
 
     void load(Picture &p) {
         pic = &p;
         expect.clear();
         segs     = 0;
+        odd_segs = 0;
         saw_last = false;
         top->pic_width_mbs  = p.w;
         top->pic_height_mbs = p.h;
@@ -658,6 +669,7 @@ struct Bench {
         }
         expect.erase(it);
         ++segs;
+        odd_segs += top->pix_y & 1;
         if (top->pix_last) {
             if (saw_last || !expect.empty()) {
                 std::printf("ERROR: last flag with %zu segments outstanding\n", expect.size());
@@ -745,9 +757,12 @@ int main(int argc, char **argv) {
         }
         if (missing) std::printf("ERROR: the bench frame model disagrees with the trace\n");
         std::printf("trace: %ld pictures, %ld MBs (%ld field, %ld frame), pairs beside the other kind %ld, "
-                    "frame under field %ld, field under frame %ld, idc 2 pair edges %ld, parity-decided edges %ld\n",
+                    "frame under field %ld, field under frame %ld, idc 2 pair edges %ld, parity-decided edges %ld, "
+                    "split passes %ld, split beside frame %ld, split intra top %ld, split slice edge %ld, "
+                    "split last row %ld\n",
                     st.pictures, st.mbs, st.field_mbs, st.frame_mbs, st.mixed_left, st.frame_under_field,
-                    st.field_under_frame, st.idc2_pair_edges, st.parity_edges);
+                    st.field_under_frame, st.idc2_pair_edges, st.parity_edges, st.split, st.split_frame,
+                    st.split_intra, st.split_slice, st.split_last);
     } else {
         int sizes[][2] = {{4, 3}, {1, 1}, {1, 4}, {5, 1}, {2, 2}, {max_w, 2}, {7, 5}, {small ? 16 : 45, 3}, {3, 6}};
         for (auto &sz : sizes) {
@@ -770,6 +785,21 @@ int main(int argc, char **argv) {
     bench.reset(4);
     bench.load(*pics[0]);
     for (int k = 0; k < 300; ++k) bench.step(false);
+    bench.reset(3);
+
+    // Traffic cut once 20 segments have left. In an all-field MBAFF picture
+    // these are the even rows of the first pair, sent by the top macroblock
+    // of the second pair, so the reset falls between the two passes that
+    // fill the line store word.
+    bool all_field = pics[0]->mbaff && pics[0]->w > 1;
+    for (const MbPar &m : pics[0]->mbs) all_field &= m.field;
+    bench.load(*pics[0]);
+    for (int k = 0; k < 4000 && bench.segs < 20; ++k) bench.step(true);
+    std::printf("reset after %ld segments, %ld of odd rows\n", bench.segs, bench.odd_segs);
+    if (all_field && (bench.segs != 20 || bench.odd_segs != 0)) {
+        std::printf("ERROR: the reset missed the gap between the passes of a field pair\n");
+        ++bench.errors;
+    }
     bench.reset(3);
 
     // With a budget every picture runs without stalls, and the stream's

@@ -23,21 +23,33 @@ done
 # of the build (60 large, 240 small).
 # Interleaving two frames into one makes moving areas look interlaced, so
 # x264 codes them as field pairs beside frame pairs of the still background.
+# The split counts are field pairs past the first column, whose left pair
+# leaves by parity over the two macroblocks: all of them, beside a frame
+# pair, with an intra top and an inter bottom macroblock, beside a left pair
+# of another slice, and in the last pair row. With slice-max-mbs the slices
+# start inside pair rows, so under deblock2 the left edge of a field pair
+# goes unfiltered at a slice boundary.
 mix="testsrc2=size=160x96:rate=50[a];testsrc=size=64x96:rate=50,scroll=h=0.05:v=0.03[b];[a][b]overlay=48:0"
 cases=(
   "mbaff_cavlc_p|$mix,tinterlace=interleave_top|10x6|8|-coder 0 -qp 26 -bf 0 -refs 3 -x264-params interlaced=1||field frame beside under_frame parity"
-  "mbaff_cabac_b|$mix,tinterlace=interleave_top|10x6|10|-coder 1 -qp 30 -bf 2 -refs 3 -x264-params interlaced=1:b-adapt=0||field frame beside under_frame"
+  "mbaff_cabac_b|$mix,tinterlace=interleave_top|10x6|10|-coder 1 -qp 30 -bf 2 -refs 3 -x264-params interlaced=1:b-adapt=0||field frame beside under_frame split split_frame split_intra"
   "mbaff_life_cabac|life=s=128x64:mold=10:r=50:ratio=0.5:seed=7,tinterlace=interleave_top|8x4|8|-coder 1 -qp 28 -bf 1 -refs 3 -x264-params interlaced=1:b-adapt=0||field frame beside under_field under_frame"
   "mbaff_idc2_cabac|$mix,tinterlace=interleave_top|10x6|8|-coder 1 -qp 32 -bf 2 -refs 3 -x264-params interlaced=1:slices=3:b-adapt=0|deblock2|field beside idc2"
   "mbaff_modes_cavlc|life=s=128x128:mold=10:r=50:ratio=0.5:seed=7,tinterlace=interleave_top|8x8|8|-coder 0 -qp 34 -bf 1 -refs 2 -x264-params interlaced=1:slices=4:b-adapt=0|deblock_slices|field idc2"
   "progressive_cabac_b|testsrc2=size=176x144|11x9|6|-coder 1 -qp 28 -bf 2 -refs 2 -x264-params b-adapt=0:slices=2||"
-  "mbaff_field_budget|testsrc2=size=160x96:rate=50,scroll=v=0.2:h=0.05,tinterlace=interleave_top|10x6|8|-coder 1 -qp 26 -bf 0 -refs 3 -x264-params interlaced=1||field no_frame|budget"
+  "mbaff_field_budget|testsrc2=size=160x96:rate=50,scroll=v=0.2:h=0.05,tinterlace=interleave_top|10x6|8|-coder 1 -qp 26 -bf 0 -refs 3 -x264-params interlaced=1||field no_frame split split_intra|budget"
+  "mbaff_field_narrow|testsrc2=size=32x64:rate=50,scroll=v=0.2:h=0.05,tinterlace=interleave_top|2x4|8|-coder 1 -qp 26 -bf 0 -refs 3 -x264-params interlaced=1||field split split_last"
+  "mbaff_field_one_column|testsrc2=size=16x64:rate=50,scroll=v=0.2,tinterlace=interleave_top|1x4|6|-coder 0 -qp 26 -bf 0 -refs 2 -x264-params interlaced=1||field no_split"
+  "mbaff_field_one_pair_row|$mix,tinterlace=interleave_top,crop=160:32:0:32|10x2|8|-coder 1 -qp 28 -bf 1 -refs 2 -x264-params interlaced=1:b-adapt=0||field frame beside split split_frame split_last"
+  "mbaff_midrow_slices_idc2|$mix,tinterlace=interleave_top|10x6|8|-coder 1 -qp 30 -bf 1 -refs 3 -x264-params interlaced=1:slice-max-mbs=6:b-adapt=0|deblock2|field frame beside idc2 split_slice"
+  "mbaff_midrow_slices_modes|$mix,tinterlace=interleave_top|10x6|8|-coder 0 -qp 30 -bf 1 -refs 3 -x264-params interlaced=1:slice-max-mbs=6:b-adapt=0|deblock_slices|field frame beside idc2 split_slice"
 )
 budget=60
 [ "$build" = "+small" ] && budget=240
 
 declare -A stat_key=([field]=field [frame]=frame [beside]="other kind" [under_field]="frame under field" [under_frame]="field under frame"
-  [idc2]="idc 2 pair edges" [parity]="parity-decided edges")
+  [idc2]="idc 2 pair edges" [parity]="parity-decided edges" [split]="split passes" [split_frame]="split beside frame"
+  [split_intra]="split intra top" [split_slice]="split slice edge" [split_last]="split last row")
 
 pass=0
 fail=0

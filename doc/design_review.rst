@@ -13,8 +13,9 @@ architecture document and the interface specification alone (section 4). The
 storage and lanes rebuilt to fit the layout blocks were reviewed from the RTL
 and the architecture document, by reviewers who had not written them, and
 their cases were also run as directed simulations (sections 6 and 7). The
-split left-pair passes of ``ids_dbf`` were worked through by the unit's own
-designer only, and their cases run (section 8). Each
+split left-pair passes of ``ids_dbf`` were first worked through by the unit's
+own designer and their cases run (section 8), and then reviewed by a reviewer
+who had no part in them, from the RTL and both documents (section 9). Each
 finding below gives the failing case, its severity, the fix taken into the
 architecture (or the reason for none) and the test or run that covers it. The
 status column says whether that test runs today.
@@ -956,3 +957,164 @@ Cases worked without a fault:
   was not synthesized again. Its change adds one four-input AND
   (``left_split``) and drops one input of the AND that gives
   ``left_here``.
+
+9. Independent review of the split left-pair passes
+===================================================
+
+The change of row D3 was reviewed by a reviewer who had no part in it, from
+the Architecture document (sections 6.5 and 6.6), the interface
+specification (sections 6.7 and 8.1) and the RTL of ``ids_dbf``,
+``ids_dbf_emit``, ``ids_dbf_edge``, ``ids_dbf_buf``, ``ids_dbf_store``,
+``ids_line_store`` and ``ids_axi_wb``. Each case below was worked through the
+RTL cycle by cycle and then run, in the unit bench of ``ids_dbf`` with its
+checker bound on both builds, in the ``ids_axi`` unit test and at the top
+level. No case showed a row that is lost, sent twice, sent before the last
+edge that changes it, or placed in the wrong line store word, and no consumer
+of the rows was found to depend on their order. The review therefore has no
+finding. The cases worked are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Case
+     - Worked result
+     - Run
+   * - A field pair beside a frame pair, and a frame pair beside a field
+       pair
+     - By table 6-4 of ITU-T H.264 the top field macroblock takes its left
+       samples from picture rows 2k of the left pair and the bottom one from
+       rows 2k + 1, whether the left pair is a frame or a field pair, so each
+       pass sends only rows that no later op of the pair writes. A frame pair
+       beside a field pair still sends the upper and lower halves
+       (``left_half`` 1 and 2), as before.
+     - trace cases ``mbaff_cavlc_p``, ``mbaff_cabac_b`` and
+       ``mbaff_field_one_pair_row`` (25, 31 and 8 field pairs beside a
+       frame pair), both builds
+   * - The first column and a one-column picture
+     - ``left_split`` needs a pair past the first column. The top
+       macroblock of a first-column pair sends the previous row's last pair
+       whole and writes its word, and ``top_bypass`` can only occur in the
+       first column, so neither path changed. A picture of two pair columns
+       splits every second pair.
+     - trace cases ``mbaff_field_narrow`` (2 x 4) and
+       ``mbaff_field_one_column`` (1 x 4), both builds
+   * - The last pair of a row and of the picture
+     - The last pair of a row is sent whole by the top macroblock of the
+       next row's first pair. The last pair of the picture is sent whole by
+       the flush pass (``left_split`` is 0 in ``S_FLUSH``), whose last chroma
+       row carries the last flag. A split pair in the last pair row sends
+       all 16 luma and 8 chroma rows of its parity, the rows above included.
+     - trace case ``mbaff_field_one_pair_row``, whose only pair row is the
+       last (50 split pairs), and the last pair rows of the other MBAFF
+       cases
+   * - A slice boundary under disable_deblocking_filter_idc 2 on the left
+       edge, and a left pair in another slice with that edge unfiltered
+     - The left-edge ops of an unfiltered edge still run in the fixed op
+       order with bS 0 and write nothing, so ``luma_left_done`` and
+       ``left_done`` rise at the same op as for a filtered edge and the rows
+       leave at the same points.
+     - trace cases ``mbaff_midrow_slices_idc2`` and
+       ``mbaff_midrow_slices_modes`` (41 split pairs beside a left pair of
+       another slice, under idc 2 in every slice and under the four modes of
+       ``deblock_slices``), both builds
+   * - A field pair with an intra top and an inter bottom macroblock
+     - The boundary strength differs per macroblock, but the passes depend
+       only on the pair's field flag, which both records carry
+       (Architecture document, section 7, for a concealed macroblock). The
+       bound checker of ``ids_dbf`` now asserts that the two records of a
+       pair carry the same field flag (``a_pair_field``).
+     - trace cases ``mbaff_field_budget`` (17 such pairs) and
+       ``mbaff_cabac_b`` (6), both builds; ``a_pair_field`` in every unit
+       and top-level run of this section
+   * - The role swap of the banks while the previous pair's rows are still
+       being sent
+     - ``mb_done`` needs ``emit_done``, the left slots move only at
+       ``new_pair``, and the top macroblock's pass reads the slots set at
+       its own start. Received blocks go to slots ahead of the current pair
+       and never to the left pair. The new reads of the top macroblock meet
+       left-edge p reads only while ``left_busy`` holds them back.
+     - every trace case, with stalls on two pictures of three; the
+       checker's bank and hazard assertions held
+   * - A hard or soft reset between the top and the bottom macroblock's
+       passes
+     - The reset (the core reset, for a soft reset) clears the pass state,
+       the row queue, ``lt_valid`` and the role pointers. The word register
+       holds data only. After the reset the first split pair is in the
+       second column again, and its two passes write every row of the word
+       before the bottom macroblock writes it.
+     - unit bench: a reset once 20 segments have left, which in
+       ``mbaff_field_budget`` and ``mbaff_field_narrow`` are exactly the even
+       rows of the first pair; top level: ``mbaff-field-reset-hard`` (after
+       300 frame write beats of picture 1) and
+       ``mbaff-field-reset-soft-small`` (after 1,500)
+   * - Rows of a column out of picture order in the write-back unit
+     - ``ids_axi_wb`` places a segment by y mod 64 (luma) or y mod 32
+       (chroma) and by column, and issues a burst on the segment of column
+       4k + 3 or of the last column. The rows in flight are the same 38 luma
+       and 18 chroma rows as before, the segments of each picture row still
+       arrive in column order, and a busy slot only holds the segment back.
+       The interface specification leaves the order of the bursts free
+       (section 8.1).
+     - ``make test-unit-axi``, now with the three orders of section 6.5 of
+       the Architecture document drawn per pair; top-level rows below
+   * - The line store word
+     - A row enters the word at its row number (luma row - 24, chroma row -
+       12), so its order does not matter, and the top macroblock's pass of a
+       split pair is the only pass between the previous write and the
+       bottom macroblock's write. ``ids_line_store`` takes the word into its
+       RAM or, in the small build, into the spill queue at ``wr_en``, so the
+       next top pass cannot reach a record already taken.
+     - every trace case (the word returns as the rows above of the next
+       pair row, and every segment is compared);
+       ``mbaff-field-spill-small`` (34 pair columns, every record spilled)
+   * - The small build's two-slice datapath and its spill
+     - ``left_split`` has no build condition, so the small build takes the
+       same passes. Its second line group filters the data held in the bank
+       outputs, which ``left_busy`` keeps until the second group has read
+       them. The spill record and its two bursts are unchanged.
+     - ``make test-dbf-small`` (all trace cases);
+       ``mbaff-field-spill-small``, ``mbaff-field-reset-soft-small``,
+       ``mbaff-spill-small``, ``mbaff-spill-reset-soft``
+   * - The cycle figure of a field pair (large build)
+     - A field macroblock issues 48 ops at one per cycle, and ``ops_done``
+       follows the write-back of the last one, about 52 cycles after the
+       start. The top macroblock's pass of 24 rows starts after
+       ``luma_left_done`` (about cycle 8) and ends near cycle 34. The bottom
+       macroblock's pass of 24 rows ends at the same point, its 6 luma rows
+       above follow ``luma_top_done`` (op 27) and its 2 chroma rows above
+       ``top_done`` (op 47, about cycle 51). Both macroblocks therefore end
+       with their ops, about 54 and 55 cycles with the start, against about
+       53 and 68 before, when the bottom macroblock passed 56 rows from
+       about cycle 8.
+     - ``mbaff_field_budget``: 54.5 on this revision and 60.8 with the
+       ``ids_dbf`` RTL of revision ``9663903`` in the same bench
+
+Pictures only a few pairs wide stay above the stage budget, as before the
+change, because the flush pass of the last pair and the whole passes of the
+first column are shared by few macroblocks. Without stalls the field-coded
+2 x 4 picture of ``mbaff_field_narrow`` takes 63.2 cycles per macroblock
+(66.4 with the RTL of revision ``9663903``) and the 1 x 4 picture of
+``mbaff_field_one_column`` 80.2 on both revisions. The decoder's target of
+150 cycles per macroblock applies to the full-width streams of the
+throughput set, so this is no finding. These figures were read from the unit
+bench with ``+budget=60``; the trace cases do not hold them against the
+budget.
+
+With ``a_pair_field`` bound, ``make test-dbf`` (both builds, 12 trace cases
+each), ``make test-unit-axi`` and 28 top-level rows passed on this revision,
+each row at harness seed 1 on its own build. The large rows were
+``mbaff``, ``mbaff-64``, ``mbaff-3840``, ``mbaff-cabac-spatial``,
+``mbaff-dbf-parity``, ``mbaff-field-all``, ``mbaff-field-reset-hard``,
+``sg-mbaff-mixed``, ``sg-mbaff-deblock2``, ``dmg-mbaff-62``,
+``dmg-mbaff-temporal-4``, ``dmg-mbaff-cabac-3-large``, ``dmg-mbaff-outside``
+and ``dmg-leap-mbaff-cabac-9-large``. The small rows were ``mbaff-small``,
+``mbaff-slices-idc``, ``mbaff-spill-small``, ``mbaff-spill-17-cols``,
+``mbaff-spill-reset-soft``, ``mbaff-field-spill-small``,
+``mbaff-field-reset-soft-small``, ``sg-mbaff-mixed-small``,
+``sg-mbaff-deblock2-wide``, ``dmg-mbaff-64``, ``dmg-mbaff-cabac-split``,
+``dmg-mbaff-cavlc-7``, ``dmg-mbaff-gap`` and ``dmg-retry-mbaff``, so
+concealment that starts inside a pair ran with the new assertion. The other
+MBAFF rows of section 8 and the harness seed sweep were not run again. The
+Yosys cell count of ``ids_dbf_emit`` in section 8 was not repeated, because
+the module has an interface port at its top and would need a wrapper.

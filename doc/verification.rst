@@ -614,6 +614,29 @@ its last segment, over all its macroblocks) and fails above the budget. On
 this revision it gives 54.5 and 102.2. The RTL of revision ``9663903``,
 before the split left-pair passes, gave 60.8 in the large build and failed.
 
+Five more trace cases of ``make test-dbf-large`` and ``make test-dbf-small``
+hold the cases where the left pair of a field pair leaves by parity over the
+two macroblocks of the pair. The unit bench counts these field pairs (the
+split counts of its trace line) and each case fails unless its own kinds
+occur. ``mbaff_field_narrow`` is a field-coded picture of 2 x 4 macroblocks,
+``mbaff_field_one_column`` one of 1 x 4, where no pair is split, and
+``mbaff_field_one_pair_row`` a mixed picture of 10 x 2, whose only pair row
+is also its last. ``mbaff_midrow_slices_idc2`` and
+``mbaff_midrow_slices_modes`` take x264 slices of six macroblocks
+(``slice-max-mbs``), so slices start inside pair rows and field pairs stand
+beside a left pair of another slice, rewritten to
+disable_deblocking_filter_idc 2 in every slice or to the four modes of
+``deblock_slices``. ``mbaff_field_budget`` and ``mbaff_cabac_b`` also require
+field pairs with an intra top and an inter bottom macroblock. After its first
+reset the unit bench loads the first picture again and resets once 20
+segments have left. In an all-field picture wider than one pair these are the
+even rows of the first pair, sent by the top macroblock of the second pair
+before the bottom one sends the odd rows, and the bench fails if any of them
+is an odd row. The ``ids_axi`` unit test sends the left pair of an MBAFF pair
+column in the three orders of ``ids_dbf`` (Architecture document, section
+6.5): in picture order, by halves beside a frame pair and by parity beside a
+field pair, drawn at random for every pair past the first column.
+
 The figures of the full-width throughput streams, measured by ``make
 test-top-later`` on this revision, are listed below. Cycles are per
 macroblock, overall and per picture type, bytes per inter macroblock for
@@ -1058,6 +1081,16 @@ also runs every check of section 3.
        ``sg-mbaff-weighted``
      - full
      - R1, F12, F13, corner cases
+   * - ``mbaff-field-all``, ``mbaff-field-spill-small``,
+       ``mbaff-field-reset-hard``, ``mbaff-field-reset-soft-small``
+     - x264 MBAFF streams of vertically scrolled ``testsrc2`` woven into
+       interlaced frames, which x264 codes as field pairs, so the left pair
+       of nearly every pair leaves by parity: 160x96 on the large build,
+       544x64 (34 pair columns, the line stores spill) on the small build,
+       and the two resets after 300 and 1,500 frame write beats of picture 1
+       at 176x64 (large) and 544x64 (small)
+     - full
+     - R1, R4, Rst
    * - ``mbaff-spill-small``, ``mbaff-spill-b-small``
      - x264 MBAFF streams of the small build at 512 wide (32 pair columns),
        so every line store spills by pair rows and the deblocking record of

@@ -9,6 +9,9 @@ PNR_BLOCKS ?= $(PNR_ALL)
 PNR_CORES  ?= $(JOBS)
 PNR_TARGET ?= finish
 comma      := ,
+# Flow files whose change makes a block's result stale, with its own line of
+# the block list
+PNR_FLOW   := syn/orfs/config.mk syn/orfs/constraints.sdc syn/pnr_elab.tcl
 
 # Fields of a block line: name, build, top, parameters, sources, the children
 # removed and nets cut, and optionally the core utilization of a block whose
@@ -37,11 +40,12 @@ pnr-force:
 # One block
 # ----------------------------------------------------------------------------
 # The flow runs from the RTL to the routed and filled layout in the block's own
-# folder. Its revision and a hash of its source files are recorded first, the
-# files named from the repository root, so the summary can tell a result of
-# older RTL in whichever clone it runs. A block below its unit, or with
-# removed children or cuts, is first elaborated by pnr_elab.tcl, which turns
-# their nets into block ports, and the flow reads that source. The post-route timing runs once per corner with that
+# folder. Its revision and hashes of its source files and of the flow files
+# are recorded first, the files named from the repository root, so the summary
+# can tell a result of older RTL or an older flow in whichever clone it runs.
+# A block below its unit, or with removed children or cuts, is first
+# elaborated by pnr_elab.tcl, which turns their nets into block ports, and the
+# flow reads that source. The post-route timing runs once per corner with that
 # corner's libraries and the extracted parasitics.
 pnr_env = TMPDIR=/tmp IDS_SYN_DIR=$(abspath syn/orfs) \
   DESIGN_NAME=$(call pnr_design,$(1)) WORK_HOME=$(abspath $(PNR_DIR)/$(1))
@@ -54,6 +58,8 @@ $(PNR_DIR)/$(1)/status: pnr-force
 	@git describe --always --dirty > $$(@D)/revision
 	@printf "%s\n" $(patsubst $(CURDIR)/%,%,$(call pnr_files,$(1))) > $$(@D)/sources
 	@cat $(call pnr_files,$(1)) | sha256sum | cut -c1-16 > $$(@D)/rtl_hash
+	@{ cat $(PNR_FLOW); awk '$$$$1 == "$(1)"' $(PNR_LIST); } | sha256sum | cut -c1-16 \
+	  > $$(@D)/flow_hash
 	@echo "pnr: $(1), $(call pnr_top,$(1)) $(call pnr_field,$(1),4)"
 ifeq ($(call pnr_elab,$(1)),)
 	@cd $$(@D) && $(pnr_env) VERILOG_FILES="$(call pnr_files,$(1))" \
@@ -108,5 +114,5 @@ pnr-sta: $(foreach b,$(PNR_BLOCKS),pnr-sta-$(b))
 	@$(MAKE) --no-print-directory pnr-summary
 
 pnr-summary:
-	@python3 syn/pnr_summary.py $(PNR_LIST) $(PNR_DIR) $(PNR_BLOCKS) \
+	@python3 syn/pnr_summary.py $(PNR_LIST) $(PNR_DIR) "$(PNR_FLOW)" $(PNR_BLOCKS) \
 	  | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}

@@ -86,9 +86,12 @@ foreach port [all_inputs] {
     lappend reset_ports $port
   }
 }
+# A reset port without a timed path is written as such, and the layout summary
+# fails on it.
 foreach {key delay} {reset_wns max reset_hold_wns min} {
   set slack none
   if {$reset_ports ne ""} {
+    set slack untimed
     set path [lindex [find_timing_paths -from $reset_ports -path_delay $delay] 0]
     if {$path ne ""} {
       set slack [format %.1f [get_property $path slack]]

@@ -264,8 +264,10 @@ every track of the die edge (``PLACE_PINS_ARGS``), because the unit interfaces
 are wide. The blocks are listed in ``syn/blocks.txt``. ``PNR_BLOCKS`` names the
 blocks of a run (default all of the list), ``PNR_CORES`` the cores of each
 flow, and each block is laid out in ``build/pnr/<block>``. The source revision
-(``git describe``) and a hash of the block's source files are recorded there
-before the flow starts.
+(``git describe``), a hash of the block's source files and a hash of the flow
+files (``syn/orfs/config.mk``, ``syn/orfs/constraints.sdc``,
+``syn/pnr_elab.tcl`` and the block's line of ``syn/blocks.txt``) are recorded
+there before the flow starts.
 
 After routing, OpenSTA times the routed netlist once per corner, with that
 corner's libraries, the parasitics that OpenRCX extracted and a propagated
@@ -273,8 +275,11 @@ clock (``syn/sta.tcl``). ``syn/pnr_summary.py`` then prints one row per block
 with its cells, cell area, utilization, setup and hold WNS and TNS at both
 corners, the worst slack of the reset paths, the unrouted nets and the router's
 DRC violations. It fails on a block that has not run, a missing report, a line
-it cannot parse, any negative slack, unrouted net or DRC violation, and on a
-block whose source files have changed since its run, which it marks as stale.
+it cannot parse, a cell without a liberty model, a reset port without a timed
+path, any negative slack, unrouted net or DRC violation, and on a block whose
+source files or flow files have changed since its run, which it marks as
+stale. A run made before the flow hash was recorded is compared with the flow
+files of its own revision.
 
 5.2 Constraints
 ---------------
@@ -486,101 +491,71 @@ at 12 %.
 5.4 Results
 -----------
 
-No block of the list has passed a layout run with the port delays of section
-5.2 at this revision, so ``make pnr`` does not pass yet. The three lane blocks
-of ``ids_itq`` passed with the port delays counted from ``clk``, before that
-change (figures below). The summary lists each block with the figures
-of its last run and the revision it was run on, and fails on every block that
-has not run.
+``make pnr`` does not pass. The blocks below were laid out with the
+constraints of section 5.2 and the flow configuration of revision ``9663903``,
+each with ``make build/pnr/<block>/status PNR_CORES=3`` in a clone of that
+revision, up to three at once on a machine shared with other work. The
+figures are those of ``make pnr-summary`` in that clone. Slacks are in ps,
+the reset column is the worst slack of the paths from ``rst_n`` at either
+corner, setup or hold, "open" counts unrouted nets and "DRC" the router's
+violations.
 
-The blocks below were run with the port delays of section 5.2, one at a
-time on three cores (``make pnr PNR_BLOCKS=<block> PNR_CORES=3``), and their
-figures are those of ``make pnr-summary``. Slacks are in ps, the reset column
-is the worst slack of the paths from ``rst_n`` at either corner, setup or
-hold, "open" counts unrouted nets and "DRC" the router's violations.
+======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
+Block                   Build  Revision  Cells   WC setup  WC hold  BC setup  BC hold  Reset  Open  DRC  Result
+======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
+``cabac_loop_large``    large  9663903   18,871  +107.4    +15.5    +1,258.5  +4.8     +44    0     0    pass
+``ref_tag_bank_small``  small  9663903   4,110   +983.9    +44.3    +1,382.0  +4.9     +33    0     0    pass
+``cabac_init``          both   9663903   9,763   +1,582.3  +27.3    +2,232.4  +4.5     +36    0     0    pass
+``ent_mux``             both   9663903   11,352  +504.8    +50.0    +1,083.2  +50.0    --     0     0    pass
+======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
 
-==============  ======  ===========  ==========  ===========  ==========  =====  ====  ===  ======
-Block           Cells   WC setup     WC hold     BC setup     BC hold     Reset  Open  DRC  Result
-==============  ======  ===========  ==========  ===========  ==========  =====  ====  ===  ======
-``cabac_init``  9,702   +1,583.6     +27.3       +2,232.2     -0.1        +36    0     0    fail
-``ent_mux``     --      --           --          --           --          --     --    --   fail
-==============  ======  ===========  ==========  ===========  ==========  =====  ====  ===  ======
+The CABAC bit window loop, from the engine's result register
+(``u_cabac.rsp_bin1``) through about 70 cells to the window buffer of
+``ids_bsr`` (``u_bsr.u_window.buffer_q``), has +131.5 ps at the slow corner
+after routing. The worst setup path of ``cabac_loop_large`` (+107.4 ps) starts
+at ``u_cabac.u_mb.u_rec.res_start``, the residual start that the removed
+``ids_cabac_mbrec`` forms from its state, and ends at the candidate registers
+of ``ids_cabac_resid``, so its margin is against the 600 ps input budget.
+After global routing the parasitics estimated from the route gave -142.0 ps,
+the repair at that stage left +0.01 ps, and detailed routing then gave
++107.4 ps. The hold repair after clock tree synthesis found 124 endpoints and
+inserted 125 buffers, where the port delays counted from ``clk`` had given
+707 endpoints and 3,891 buffers.
 
-``cabac_init`` was run before the hold margin of section 5.2 existed, on
-revision ``08a1eb1`` with the port delays of section 5.2 not yet committed
-(the summary lists it as ``08a1eb1-dirty``). It routed with no open net and no
-DRC violation at 45.6 % utilization and fails only on two hold paths at the
-fast corner, each from a register back to its own input through its enable
-mux, at -0.08 and -0.05 ps (TNS -0.1 ps).
-Its clock tree reaches the registers after 108 to 125 ps at the slow corner
-and 63 to 76 ps at the fast corner. Timed with the port delays counted from
-``clk`` instead, the same routed netlist fails hold at 19 endpoints behind its
-inputs at the slow corner, the worst at -82.3 ps where the reference gives
-+27.3 ps: the difference is the insertion delay, as section 5.2 describes.
-The block has not been laid out again with the margin.
+The hold margin of section 5.2 lifted the two registers of ``cabac_init`` that
+feed back through their enable mux to +4.5 ps at the fast corner. In each
+block above that has registers the worst hold path is such a register, at
++4.5 to +4.9 ps.
+In ``ref_tag_bank_small`` the repair after clock tree synthesis found 496
+endpoints below the margin, all above zero (the worst at +1.1 ps), and
+inserted 496 buffers, 6.7 % of the cell area.
 
-``ent_mux`` has 7,763 port bits and no register. At the configured 45 %
-utilization its die edge holds 3,384 pin positions, and pin placement stops
-(PPL-0024, a perimeter of 373 um needed for 168 um). The block list now gives
-it 8 %, and it has not been laid out again.
+``ent_mux`` has 7,258 cells after synthesis and 11,352 with the buffers the
+flow puts on each of its 7,763 port bits. At 8 % utilization global placement
+took 4,975 iterations to reach its density target, and its routability mode
+stopped without reaching its own. Global routing found no overflow. The worst
+setup path runs from the entropy mode select (``pic.params[115]``) to the
+syntax element outputs (``syn.mb``).
 
-``cabac_coef`` (12,601 cells after synthesis) was started after these, on
-revision ``75c1d67`` with the hold margin, and ``bsr_list`` and
-``cmd_regs_large`` were queued after it. None of the three had finished when
-this section was written. The other small blocks of units
-that do not change (``ipr_mbpred``, ``ipr_nxn``, ``axi_wr``, ``cabac_ctl``,
-``bsr_dma``), ``cabac_loop_large`` and every other block of the list have not
-been run with these constraints.
+Detailed routing of each block ended with no violation after three or four
+iterations (3,916 violations after the first in ``cabac_init``, 3,263 in
+``cabac_loop_large``). The runs took 27 minutes (``ref_tag_bank_small``) to
+two hours (``cabac_loop_large``) on a machine that other jobs kept at a load
+of about 12 to 22.
 
-``cabac_loop_large`` failed with the port delays counted from ``clk``, on
-revision ``08a1eb1``: the hold repair after clock tree synthesis found 707
-endpoints down to -177.8 ps and stopped at its buffer limit after 3,891 hold
-buffers (section 5.2). An earlier layout of the block routed to the end, on
-the source of revision ``3c5e7c0`` with uncommitted changes outside its RTL,
-with the same constraints file and flow configuration as ``08a1eb1`` and an
-elaborated block with the same ports. Its logs are not kept, so what let its
-hold repair finish is not known. Its ``ids_cabac_ctl`` predates the decoding
-position rule of the Interface Specification, section 10.2, so
-``make pnr-summary`` reports it as stale. Its figures were:
-
-=====================  ======  ============  ==========  ===========
-Figure                 Unit    WC            BC          Limit
-=====================  ======  ============  ==========  ===========
-Cells                  --      22,944        --          --
-Setup WNS              ps      +82.8         +1,275.8    0
-Hold WNS               ps      +52.5         +0.8        0
-Reset paths, worst     ps      +1,235.0      +42.0       0
-Unrouted nets          --      0             --          0
-Router DRC violations  --      0             --          0
-=====================  ======  ============  ==========  ===========
-
-The worst setup path runs from the engine's result register
-(``u_cabac.rsp_bin1``) to the stop-bit distance of the bit window
-(``u_bsr.u_window.dist_q``) through about 40 logic levels. The flow's stage
-reports gave -68.8 ps after detailed placement, +3.85 ps after clock tree
-synthesis and -1.26 ps after global routing, so this path is the one to watch
-when the loop changes. With the port delays of section 5.2 its input paths
-lose and its output paths gain about the insertion delay in setup, so these
-figures do not carry over.
+The other 84 blocks of ``syn/blocks.txt`` have not been laid out with these
+constraints, so the summary fails on each of them. ``cabac_coef`` had been
+started when this section was written.
 
 The three lane blocks of ``ids_itq`` (``itq_lane_large``, ``itq_lane_small``
-and ``itq_idct8_1d``) have been laid out to the end on revision ``031fc9c``,
-whose lane RTL is that of this revision, with the port delays counted from
-``clk`` that section 5.2 replaced. Their figures are listed below. They have
-not been laid out with the present constraints. The lanes have no reset.
-
-=====================  ======  ==========  ==========  ============  =====
-Figure                 Unit    itq_lane    itq_lane    itq_idct8_1d  Limit
-                               _large      _small
-=====================  ======  ==========  ==========  ============  =====
-Cells                  --      3,783       5,868       5,976         --
-Setup WNS, WC          ps      +631.1      +585.6      +897.8        0
-Setup WNS, BC          ps      +1,202.7    +1,171.7    +1,332.9      0
-Hold WNS, WC           ps      +23.2       +16.7       +22.6         0
-Hold WNS, BC           ps      +3.6        +3.6        +5.2          0
-Unrouted nets          --      0           0           0             0
-Router DRC violations  --      0           0           0             0
-=====================  ======  ==========  ==========  ============  =====
+and ``itq_idct8_1d``) passed on revision ``031fc9c`` with the port delays
+counted from ``clk`` that section 5.2 replaced (setup +585.6 ps or more at the
+slow corner, hold +3.6 ps or more at the fast corner, no open net, no DRC
+violation). ``cabac_loop_large`` routed on revision ``3c5e7c0`` with
+uncommitted changes and the same earlier port delays (setup +82.8 ps, hold
++0.8 ps at the fast corner) and failed its hold repair on revision
+``08a1eb1`` (section 5.2). These runs predate the present constraints and do
+not count towards ``make pnr``.
 
 5.5 What block layout leaves out
 --------------------------------

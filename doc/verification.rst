@@ -1356,16 +1356,13 @@ Each line gives the reason.
        both whole designs on this revision (large build +190.5 ps, small
        build +264.8 ps, implementation document, section 3). ``make pnr``
        does not pass. Its block list holds 88 blocks, and by the estimates of
-       the implementation document (section 5.3) every one now fits the block
-       size. With the port delays referred to a register of the block
-       (section 5.2), ``cabac_init`` routed with no open net and no DRC
-       violation but failed hold at the fast corner by 0.1 ps on two paths,
-       before the hold repair margin was added, and ``ent_mux`` stopped in
-       pin placement until the block list gave it a larger die. The three
-       lane blocks of ``ids_itq`` passed with the earlier port delays counted
-       from ``clk``. The CABAC bit window loop block (``cabac_loop_large``)
-       routed on an earlier revision and failed its hold repair with the
-       earlier port delays on this one. The other blocks were not laid out.
+       the implementation document (section 5.3) every one fits the block
+       size. With the port delays referred to a register of the block and
+       the hold repair margin (section 5.2), ``cabac_loop_large`` (the CABAC
+       bit window loop, +131.5 ps on the loop and +107.4 ps worst setup at
+       the slow corner), ``ref_tag_bank_small``, ``cabac_init`` and
+       ``ent_mux`` passed on revision ``9663903`` (section 5.4). The other 84
+       blocks were not laid out with these constraints.
    * - Gate-level runs
      - ``make gls`` has not passed. Its two runs on the whole large-build
        netlist, the top-level test in Verilator and the reset from unknown

@@ -544,8 +544,9 @@ two hours (``cabac_loop_large``) on a machine that other jobs kept at a load
 of about 12 to 22.
 
 The other 84 blocks of ``syn/blocks.txt`` have not been laid out with these
-constraints, so the summary fails on each of them. ``cabac_coef`` had been
-started when this section was written.
+constraints, so the summary fails on each of them. ``cabac_coef``,
+``ref_small`` and ``ref_tag_small`` had been started when this section was
+written.
 
 The three lane blocks of ``ids_itq`` (``itq_lane_large``, ``itq_lane_small``
 and ``itq_idct8_1d``) passed on revision ``031fc9c`` with the port delays

@@ -486,7 +486,10 @@ The configuration sizes the die for 45 % utilization by standard cells. A
 block whose pins or macros need more room has its own utilization in the list.
 ``spill_path_small`` has about 8,000 pins, mostly the line store write data
 from the removed buffer, and 49 macros around 11,000 cells, so it is laid out
-at 12 %.
+at 12 %. ``ref_small`` has 4,799 pins around 6,555 cells, the connections of
+its removed tag and data stages, and stopped in pin placement at 45 %
+(PPL-0024, a perimeter of 230 um needed for 188 um) on revision ``9663903``.
+``ref_small`` and ``ref_large`` are therefore laid out at 28 %.
 
 5.4 Results
 -----------

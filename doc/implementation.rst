@@ -653,28 +653,56 @@ source revision that ``make synth`` recorded for each netlist is written to
 ``build/gls/revisions.txt`` with the revision of the run itself, and printed
 at the end.
 
-Both simulators read the platform's Verilog cell models where the flow
-installs them (the ``*RVT*`` files and ``empty.v`` of
-``platforms/asap7/verilog/stdcell``) and the macro models of
-``syn/ids_ram_macros.v``. The cell models carry zero delays, and their
-``specify`` blocks are ignored, so both runs are functional.
-
 The first run builds the top-level testbench with Verilator around the
-netlist's ``ids_top``, whose flat ports are those of the RTL. The bound
-checkers name internal signals of the RTL that a netlist does not have, so
-they are left out of this build. Every flip-flop and macro word starts from a
-random value (``--x-initial unique``, with the testbench seeding Verilator's
-random reset). The top-level runner then decodes one test of the default set
-(``GLS_TEST``, by default ``ippp-ref1``, CAVLC I and P pictures of 64x64, six
-frames) with the stream and golden decode it makes from ffmpeg, and compares
-every frame byte for byte as in ``make test-top``.
+netlist's ``ids_top``, whose flat ports are those of the RTL. It does not read
+the platform's Verilog cell models. ``dv/gls/cell_functions.py`` writes one
+module per standard cell from the five liberty files that synthesis maps to
+(``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS``): an assignment of the
+liberty function to each output and, for a flip-flop, a register loaded with
+its ``next_state`` on its ``clocked_on`` edge. A cell whose liberty
+description it does not model (the clock gating cells, latches, flip-flops
+with asynchronous set or clear) gets no module, so a netlist holding one does
+not elaborate. Before the build, ``dv/gls/cell_check.py`` proves with Yosys
+(a miter and SAT) that each combinational cell the netlists use gives the
+outputs of the platform's Verilog model of that cell, and compares each
+flip-flop the netlists use with its model in Icarus Verilog over 200 random
+clock cycles, because that model is a user-defined primitive, which Yosys does
+not read. The netlists' instances, nets and macros are simulated as
+synthesized; only the description of each cell changes. On the ``ids_bsr``
+netlist this needs two thirds of the memory of the cell models
+(section 7.3).
 
-The second run compiles the same netlist with Icarus Verilog and the testbench
+Each unit netlist with flip-flops is verilated and compiled as a
+hierarchical block of Verilator (``--hierarchical``), so that the memory of
+each step is that of one unit. The units without flip-flops (``ids_ent_mux``)
+stay in the top level. Verilator's block wrappers do not escape the netlists'
+flattened port names (``pic.start``), so ``dv/gls/plain_ports.py`` renames each
+escaped port of a unit to a plain identifier (``pic__start``) in the unit
+netlist and in the top-level pin connections, and changes nothing else.
+Verilator plans the build from the top level and a module of each unit's
+ports alone, and the build then verilates each block from its own netlist and
+the top level from the blocks' wrappers, so that no Verilator run reads the
+whole netlist. The target fails if a block's run did not read its netlist.
+``GLS_JOBS`` blocks are verilated and compiled at once.
+
+The bound checkers name internal signals of the RTL that a netlist does not
+have, so they are left out of this build. Every flip-flop and macro word
+starts from a random value (``--x-initial unique``, with the testbench
+seeding Verilator's random reset). The top-level runner then decodes one test
+of the default set (``GLS_TEST``, by default ``ippp-ref1``, CAVLC I and P
+pictures of 64x64, six frames) with the stream and golden decode it makes
+from ffmpeg, and compares every frame byte for byte as in ``make test-top``.
+
+The second run compiles the same netlist, as synthesized, with Icarus Verilog,
+the platform's Verilog cell models where the flow installs them (the
+``*RVT*`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``), the
+macro models of ``syn/ids_ram_macros.v`` and the testbench
 ``dv/gls/ids_gls_reset_tb.sv``, so every net, flip-flop and macro word starts
-unknown. The testbench holds ``rst_n`` low for 16 cycles with the APB and AXI
-inputs idle, releases it, and samples the control outputs (``pready``,
-``pslverr``, ``irq`` and every AXI valid and ready) half a cycle after each
-rising edge. From the second reset cycle on, each must be 0 as section 3.1 of
+unknown. The cell models carry zero delays, and their ``specify`` blocks are
+ignored, so both runs are functional. The testbench holds ``rst_n`` low for
+16 cycles with the APB and AXI inputs idle, releases it, and samples the
+control outputs (``pready``, ``pslverr``, ``irq`` and every AXI valid and
+ready) half a cycle after each rising edge. From the second reset cycle on, each must be 0 as section 3.1 of
 the interface specification requires. In the 64 cycles after reset each must
 be 0 or 1. Any other value fails the run.
 
@@ -692,10 +720,12 @@ units are built with ``IDS_ASAP7_MACROS`` defined, as they are synthesized.
 The bound checkers are left out, and a unit needs a netlist of status ``ok``.
 The build needs the memory of the units chosen, not of the whole design.
 
-``make gls-cost GLS_UNIT=<unit>`` verilates one unit netlist and elaborates
-it in Icarus Verilog (``-tnull``), each on its own, and prints the wall time
-and peak resident memory of each tool, so that the cost of the whole-netlist
-runs can be judged before they are started.
+``make gls-cost GLS_UNIT=<unit>`` compiles one unit netlist alone with each
+tool of ``GLS_COST_TOOLS``: ``verilator`` verilates it with the cell functions
+of ``make gls``, ``verilator-models`` with the platform's cell models, and
+``icarus`` elaborates it in Icarus Verilog with the cell models (``-tnull``).
+It prints the wall time and peak resident memory of each, so that the cost of
+the whole-netlist runs can be judged before they are started.
 
 The settings of the three targets are listed below.
 
@@ -707,11 +737,14 @@ GLS_TEST        ``ippp-ref1``                 row of the top-level test list
 GLS_LIMIT       36000                         time limit of the test in seconds
 GLS_UNITS       ``cavlc``                     units of ``make gls-unit``
 GLS_UNIT        ``cmd``                       unit of ``make gls-cost``
+GLS_COST_TOOLS  ``verilator icarus``          tools of ``make gls-cost``
+GLS_JOBS        2                             blocks verilated and compiled
+                                              at once by ``make gls``
 GLS_OPT         ``-O1``                       C++ optimization of the model
 GLS_VFLAGS      none                          further Verilator options
 GLS_MEMORY      none                          virtual memory cap of each
-                                              compile and of the Icarus run
-                                              in KiB
+                                              build step and of the Icarus
+                                              run in KiB
 ==============  ============================  ===================================
 
 7.3 Results

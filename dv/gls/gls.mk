@@ -31,22 +31,81 @@ gls-netlists:
 # ----------------------------------------------------------------------------
 # Verilator, harness of the top-level tests
 # ----------------------------------------------------------------------------
-# The bound checkers name internal signals of the RTL, which a netlist does not
-# have, so this build leaves them out. GLS_VFLAGS adds Verilator options, and
-# GLS_MEMORY caps the virtual memory of each compile in KiB.
-$(GLS_DIR)/large/Vids_top: $(GLS_NETLISTS) $(GLS_MACROS) $(HARNESS_SOURCES) $(HARNESS_HEADERS) \
-                           | gls-netlists
+# The whole netlist is verilated with each standard cell as the function its
+# liberty file gives (cell_functions.py), which needs about two thirds of the
+# memory of the platform's cell models, and with each unit netlist as a
+# hierarchical block, so that each unit is verilated and compiled on its own.
+# cell_check.py first proves every cell function the netlists use equal to
+# the platform's Verilog model of that cell. The hierarchical build needs
+# plain port names (plain_ports.py). The bound checkers name internal signals
+# of the RTL, which a netlist does not have, so this build leaves them out.
+# GLS_VFLAGS adds Verilator options, GLS_MEMORY caps the virtual memory of
+# each process in KiB, and GLS_JOBS sets how many units are verilated and
+# compiled at once.
+GLS_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GLS_LIBS      = $(filter-out %_FAKE.lib,$(wildcard $(GLS_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
+GLS_JOBS     ?= 2
+
+$(GLS_DIR)/cells/functions.v: dv/gls/cell_functions.py
 	@mkdir -p $(@D)
-	@echo "gls: verilating the netlist, log in $(@D)/build.log"
-	@$(GLS_ULIMIT) /usr/bin/time -v -o $(@D)/build.time \
-	  $(VERILATOR) --cc --exe --build --build-jobs $(JOBS) $(GLS_VFLAGS) \
+	@[ $(words $(GLS_LIBS)) = 5 ] || { echo "gls: $(words $(GLS_LIBS)) standard cell" \
+	  "liberty files in $(GLS_LIB_DIR), 5 expected"; exit 1; }
+	@python3 dv/gls/cell_functions.py $@.tmp $(GLS_LIBS) && mv $@.tmp $@
+
+$(GLS_DIR)/cells/check.ok: $(GLS_DIR)/cells/functions.v dv/gls/cell_check.py $(GLS_NETLISTS) \
+                           | gls-netlists
+	@rm -f $@
+	@python3 dv/gls/cell_check.py $(@D) $< $(GLS_CELLS) -- $$(cat $(GLS_DIR)/netlists.f)
+	@touch $@
+
+$(GLS_DIR)/plain/netlists.f: $(GLS_NETLISTS) dv/gls/plain_ports.py | gls-netlists
+	@rm -rf $(@D)
+	@python3 dv/gls/plain_ports.py $(@D) $$(sed -n 1p $(GLS_DIR)/netlists.f) \
+	  $$(sed 1d $(GLS_DIR)/netlists.f)
+
+# Verilator plans the hierarchical build from the top level and the units'
+# port modules, and verilates the blocks at once from those, which takes
+# seconds. Each block's argument file is then given its unit's netlist in
+# place of the port module, so that the build below verilates that block
+# again from its netlist alone, and the top level from the port modules and
+# the blocks' wrappers. Verilator's makefile names each block's two outputs in
+# one rule without grouping them, so a parallel make would verilate each block
+# twice at once; the rules are grouped first. Each block's list of files read
+# must then name its netlist, or the build fails.
+GLS_BLOCKS = $(shell cat $(GLS_DIR)/plain/blocks.txt 2>/dev/null)
+
+$(GLS_DIR)/large/Vids_top: $(GLS_NETLISTS) $(GLS_MACROS) $(HARNESS_SOURCES) $(HARNESS_HEADERS) \
+                           $(GLS_DIR)/cells/check.ok $(GLS_DIR)/plain/netlists.f | gls-netlists
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "gls: planning the hierarchical build, log in $(@D)/build.log"
+	@$(VERILATOR) --cc --exe --hierarchical $(GLS_VFLAGS) \
 	  $(GLS_WAIVERS) --x-assign unique --x-initial unique \
-	  --top-module ids_top $(GLS_CELLS) $(GLS_MACROS) -f $(GLS_DIR)/netlists.f \
-	  --Mdir $(@D) \
+	  --top-module ids_top $(GLS_DIR)/plain/hier.vlt $(GLS_DIR)/cells/functions.v $(GLS_MACROS) \
+	  -f $(GLS_DIR)/plain/netlists.f --Mdir $(@D) \
 	  -CFLAGS "-std=c++17 -DIDS_SMALL=0 -I$(CURDIR)/include -I$(CURDIR)/dv/harness" \
-	  -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_OPT)" \
 	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+	@sed -i -E 's|^(V[A-Za-z0-9_]+/[A-Za-z0-9_]+\.sv V[A-Za-z0-9_]+/V[A-Za-z0-9_]+\.mk):|\1 \&:|' \
+	  $(@D)/Vids_top_hier.mk
+	@[ -n "$(GLS_BLOCKS)" ] || { echo "gls: no hierarchical blocks in $(GLS_DIR)/plain/blocks.txt"; exit 1; }
+	@[ $$(grep -c '&:' $(@D)/Vids_top_hier.mk) = $(words $(GLS_BLOCKS)) ] \
+	  || { echo "gls: block rules of Vids_top_hier.mk not as expected"; exit 1; }
+	@for unit in $(GLS_BLOCKS); do \
+	  args=$(@D)/V$${unit}__hierMkArgs.f; \
+	  grep -q "/$${unit}_ports\.v$$" $$args \
+	    || { echo "gls: $$args does not name $${unit}_ports.v"; exit 1; }; \
+	  sed -i "s|/$${unit}_ports\.v$$|/$${unit}.v|" $$args && touch $$args; \
+	done
+	@echo "gls: verilating and compiling the units, $(GLS_JOBS) at once"
+	@$(GLS_ULIMIT) /usr/bin/time -v -o $(@D)/build.time \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vids_top_hier.mk -j$(GLS_JOBS) hier_build \
+	  OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_OPT) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; grep -E 'Elapsed|Maximum resident' $(@D)/build.time; exit 1; }
+	@for unit in $(GLS_BLOCKS); do \
+	  grep -q "$(GLS_DIR)/plain/$${unit}\.v" $(@D)/V$${unit}/V$${unit}__verFiles.dat \
+	    || { echo "gls: block $$unit was not verilated from its netlist"; exit 1; }; \
+	done
+	@[ -x $@ ] || { echo "gls: $@ was not built"; exit 1; }
 	@grep -E 'Elapsed|Maximum resident' $(@D)/build.time
 
 gls-top: gls-netlists $(GLS_DIR)/large/Vids_top
@@ -128,34 +187,38 @@ $(GLS_MIX_DIR)/large/Vids_top: $(GLS_MIX_NETS) $(GLS_MACROS) $(HARNESS_SOURCES) 
 # ----------------------------------------------------------------------------
 # Compile cost of one unit netlist
 # ----------------------------------------------------------------------------
-# Verilates and elaborates the netlist of GLS_UNIT alone, so that the memory
-# of the whole-design compiles can be judged before they are started.
+# Verilates the netlist of GLS_UNIT alone, with the cell functions of the
+# Verilator build of make gls (verilator) or with the platform's cell models
+# (verilator-models), and elaborates it in Icarus Verilog with the cell models
+# (icarus), each on its own, so that the memory of the whole-design runs can
+# be judged before they are started.
 GLS_UNIT       ?= cmd
 GLS_COST_TOOLS ?= verilator icarus
 GLS_COST_DIR    = $(GLS_DIR)/cost/$(GLS_UNIT)
 GLS_UNIT_NET    = $(GLS_SYN_DIR)/$(GLS_UNIT)/results/asap7/ids_$(GLS_UNIT)/base/1_2_yosys.v
+GLS_COST_VLT    = $(VERILATOR) --cc $(GLS_VFLAGS) $(GLS_WAIVERS) --x-assign unique \
+                  --x-initial unique --top-module ids_$(GLS_UNIT)
 
-gls-cost:
-	@[ -s $(GLS_UNIT_NET) ] || { echo "gls-cost: $(GLS_UNIT_NET) missing"; exit 1; }
+gls-cost: $(GLS_DIR)/cells/functions.v
+	@[ "$$(cat $(GLS_SYN_DIR)/$(GLS_UNIT)/status 2>/dev/null)" = ok ] && [ -s $(GLS_UNIT_NET) ] \
+	  || { echo "gls-cost: $(GLS_UNIT_NET) missing or its run failed"; exit 1; }
 	@rm -rf $(GLS_COST_DIR); mkdir -p $(GLS_COST_DIR)
 	@echo "ids_$(GLS_UNIT): $$(grep -c '_ASAP7_75t_R ' $(GLS_UNIT_NET)) cells," \
 	  "$$(grep -c 'DFF[A-Za-z0-9]*_ASAP7_75t_R ' $(GLS_UNIT_NET)) flip-flops," \
 	  "revision $$(cat $(GLS_SYN_DIR)/$(GLS_UNIT)/revision)"
-	@if [[ " $(GLS_COST_TOOLS) " == *" verilator "* ]]; then \
-	  $(GLS_ULIMIT) /usr/bin/time -v -o $(GLS_COST_DIR)/verilator.time \
-	    $(VERILATOR) --cc $(GLS_VFLAGS) $(GLS_WAIVERS) --x-assign unique --x-initial unique \
-	    --top-module ids_$(GLS_UNIT) $(GLS_CELLS) $(GLS_MACROS) $(GLS_UNIT_NET) \
-	    --Mdir $(GLS_COST_DIR)/verilator > $(GLS_COST_DIR)/verilator.log 2>&1 \
-	    || { tail -5 $(GLS_COST_DIR)/verilator.log; exit 1; }; \
-	  echo "verilator: $$(grep -E 'Elapsed|Maximum resident' $(GLS_COST_DIR)/verilator.time \
-	    | sed 's/.*: //' | paste -sd' ') (wall time, KiB), C++ $$(du -sm $(GLS_COST_DIR)/verilator \
-	    | cut -f1) MiB"; \
-	fi
-	@if [[ " $(GLS_COST_TOOLS) " == *" icarus "* ]]; then \
-	  $(GLS_ULIMIT) /usr/bin/time -v -o $(GLS_COST_DIR)/icarus.time \
-	    iverilog -tnull -g2012 -s ids_$(GLS_UNIT) $(GLS_CELLS) $(GLS_MACROS) $(GLS_UNIT_NET) \
-	    > $(GLS_COST_DIR)/icarus.log 2>&1 \
-	    || { grep -v 'sorry: ifnone' $(GLS_COST_DIR)/icarus.log | tail -5; exit 1; }; \
-	  echo "icarus: $$(grep -E 'Elapsed|Maximum resident' $(GLS_COST_DIR)/icarus.time \
+	@for tool in $(GLS_COST_TOOLS); do \
+	  case $$tool in \
+	    verilator) cmd="$(GLS_COST_VLT) $(GLS_DIR)/cells/functions.v $(GLS_MACROS) $(GLS_UNIT_NET) \
+	                  --Mdir $(GLS_COST_DIR)/$$tool";; \
+	    verilator-models) cmd="$(GLS_COST_VLT) $(GLS_CELLS) $(GLS_MACROS) $(GLS_UNIT_NET) \
+	                  --Mdir $(GLS_COST_DIR)/$$tool";; \
+	    icarus) cmd="iverilog -tnull -g2012 -s ids_$(GLS_UNIT) $(GLS_CELLS) $(GLS_MACROS) \
+	                  $(GLS_UNIT_NET)";; \
+	    *) echo "gls-cost: unknown tool $$tool"; exit 1;; \
+	  esac; \
+	  $(GLS_ULIMIT) /usr/bin/time -v -o $(GLS_COST_DIR)/$$tool.time $$cmd \
+	    > $(GLS_COST_DIR)/$$tool.log 2>&1 \
+	    || { grep -v 'sorry: ifnone' $(GLS_COST_DIR)/$$tool.log | tail -5; exit 1; }; \
+	  echo "$$tool: $$(grep -E 'Elapsed|Maximum resident' $(GLS_COST_DIR)/$$tool.time \
 	    | sed 's/.*: //' | paste -sd' ') (wall time, KiB)"; \
-	fi
+	done

@@ -9,7 +9,8 @@ GLS_CELLS     = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
 GLS_MACROS   := syn/ids_ram_macros.v
 GLS_TEST     ?= ippp-ref1
 GLS_LIMIT    ?= 36000
-GLS_OPT      ?= -O1
+GLS_OPT      ?= -O0
+GLS_UNIT_OPT ?= -O1
 GLS_VFLAGS   ?=
 GLS_MEMORY   ?=
 GLS_ULIMIT    = $(if $(GLS_MEMORY),ulimit -v $(GLS_MEMORY) &&)
@@ -55,7 +56,7 @@ $(GLS_DIR)/cells/functions.v: dv/gls/cell_functions.py
 $(GLS_DIR)/cells/check.ok: $(GLS_DIR)/cells/functions.v dv/gls/cell_check.py $(GLS_NETLISTS) \
                            | gls-netlists
 	@rm -f $@
-	@python3 dv/gls/cell_check.py $(@D) $< $(GLS_CELLS) -- $$(cat $(GLS_DIR)/netlists.f)
+	@python3 dv/gls/cell_check.py $(@D)/check $< $(GLS_CELLS) -- $$(cat $(GLS_DIR)/netlists.f)
 	@touch $@
 
 $(GLS_DIR)/plain/netlists.f: $(GLS_NETLISTS) dv/gls/plain_ports.py | gls-netlists
@@ -179,7 +180,7 @@ $(GLS_MIX_DIR)/large/Vids_top: $(GLS_MIX_NETS) $(GLS_MACROS) $(HARNESS_SOURCES) 
 	  --top-module ids_top -GSMALL=0 -f $(GLS_MIX_DIR)/src/files.f $(GLS_CELLS) \
 	  --Mdir $(@D) \
 	  -CFLAGS "-std=c++17 -DIDS_SMALL=0 -I$(CURDIR)/include -I$(CURDIR)/dv/harness" \
-	  -MAKEFLAGS "OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_OPT)" \
+	  -MAKEFLAGS "OPT_FAST=$(GLS_UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_UNIT_OPT)" \
 	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; grep -E 'Elapsed|Maximum resident' $(@D)/build.time; exit 1; }
 	@grep -E 'Elapsed|Maximum resident' $(@D)/build.time

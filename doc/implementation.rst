@@ -740,7 +740,10 @@ GLS_UNIT        ``cmd``                       unit of ``make gls-cost``
 GLS_COST_TOOLS  ``verilator icarus``          tools of ``make gls-cost``
 GLS_JOBS        2                             blocks verilated and compiled
                                               at once by ``make gls``
-GLS_OPT         ``-O1``                       C++ optimization of the model
+GLS_OPT         ``-O0``                       C++ optimization of the model
+                                              of ``make gls``
+GLS_UNIT_OPT    ``-O1``                       C++ optimization of the model
+                                              of ``make gls-unit``
 GLS_VFLAGS      none                          further Verilator options
 GLS_MEMORY      none                          virtual memory cap of each
                                               build step and of the Icarus
@@ -750,50 +753,77 @@ GLS_MEMORY      none                          virtual memory cap of each
 7.3 Results
 -----------
 
-``make gls`` has not passed, and neither of its runs has been made on the
-whole netlist. The compile cost of single unit netlists, measured by
-``make gls-cost`` on this revision with Verilator 5.052 and Icarus Verilog 13
-on a loaded machine, is listed below. Memory is the peak resident size of the
-tool.
+The netlists were made by ``make synth BUILDS=large`` in one build folder:
+``ids_cmd``, ``ids_bsr``, ``ids_cavlc``, ``ids_cabac``, ``ids_mbp``,
+``ids_itq``, ``ids_ref`` and ``ids_mci`` on revision ``9663903``, ``ids_ipr``
+and ``ids_dbf`` on the same revision with uncommitted changes outside
+``rtl/``, ``syn/`` and ``include/`` (recorded as ``9663903-dirty``), and
+``ids_axi``, ``ids_ent_mux`` and the whole-design run on revision
+``5ffbf21``. The two revisions have the same ``rtl/``, ``syn/`` and
+``include/``, and so has this revision, so every netlist comes from the RTL of
+this revision. The whole netlist has 1,219,542 cells, 146,273 flip-flops and
+182 macros, the figures of section 3. The machine has 23 GiB, shared with the
+layout runs of section 5, and new layout blocks were held back while the
+Icarus run and the Verilator build ran.
 
-===========  =======  ==========  ===========  ============  ============
-Unit         Cells    Flip-flops  Verilator    Verilator     Icarus
-                                  memory       wall time     memory
-                                  (MiB)                      (MiB)
-===========  =======  ==========  ===========  ============  ============
-ids_cavlc    37,383   4,436       879          8 min 14 s    389
-ids_cmd      58,216   13,247      1,602        8 min 48 s    635
-ids_bsr      71,142   10,374      not run      not run       707
-ids_cabac    112,815  10,642      not run      not run       1,109
-ids_mbp      185,827  24,743      not run      not run       1,842
-===========  =======  ==========  ===========  ============  ============
+``make gls`` passed on the netlists above, with Verilator 5.052 and Icarus
+Verilog 13. The Verilator run decoded ``ippp-ref1`` (six CAVLC pictures of
+64x64, one I and five P, 96 macroblocks) in 23,151 cycles and 296 s of
+simulation, and every picture was equal to ffmpeg's decode byte for byte.
+The model was built at ``-O0`` with three blocks at once (``GLS_JOBS=3``)
+in about 36 minutes: the cell check and the port renaming in about a minute,
+a planning run of seconds, and 34 min 25 s to verilate and compile the
+blocks and the top level, which wrote 458 MB of C++. The largest Verilator
+or compiler process peaked at 2.9 GiB (3,043,816 KiB), and the three block
+runs held up to about 6.5 GiB together at the times they were read
+(``ps``). The model held about 72 MiB while it ran. The cell check proved
+the 64 combinational cell types of the netlists equal to their models and
+compared the flip-flop ``DFFHQx4`` with its model.
 
-Icarus needs about 10 KiB per cell in every unit measured, and Verilator 24
-to 28 KiB in the two units measured. The whole large-build netlist of
-1,533,141 cells would therefore need 35 to 41 GiB to verilate and about
-15 GiB to elaborate in Icarus. The machine on which this revision was checked
-has 24 GB, shared with other runs, so neither run was started. A machine with
-more than 41 GiB free is expected to be enough, but none has been tried.
+The Icarus run (``make gls-reset``) passed. Icarus Verilog 13 compiled the
+whole netlist with the cell models in 3 min 29 s with a peak of 12.1 GiB
+(12,671,072 KiB), about 10 KiB per cell as the unit netlists predicted, and
+the simulation took 3 min 5 s and 4.4 GiB, nearly all of it to load the
+design. Every control output was 0 at every sample of the reset from the
+first one, and 0 or 1 in the 64 cycles after it, with ``m_axi_bready`` and
+``m_axi_rready`` at 1 and the others at 0.
 
-Verilator's own remedies did not help on the ``ids_cmd`` netlist, each run by
-hand with the command of ``make gls-cost`` and the option added.
-``-fno-dfg`` raised the peak from 1.6 to 2.2 GiB. ``-O0`` and
-``-fno-inline`` had used more than twice the processor time of the plain run
-when they were stopped, with their memory still growing. Verilating each unit
-as a hierarchical block (``--hierarchical``) fails, because the wrapper that
-Verilator writes for a block does not escape the flattened port names of the
-netlists (``pic.start``). Each block's run also parses every input file, so it
-would not have saved memory.
+The compile cost of single unit netlists, measured by ``make gls-cost`` with
+``GLS_COST_TOOLS="verilator verilator-models icarus"`` on the netlists above
+with Verilator 5.052 and Icarus Verilog 13 on a loaded machine, is listed
+below. The ``ids_bsr`` row was run by hand with the commands of the target,
+its Icarus figure from a full compile instead of ``-tnull``. Memory is the
+peak resident size of the tool in MiB, and the times are wall times.
 
-``make gls-unit`` passed ``ippp-ref1`` with the ``ids_cavlc`` netlist inside
-the RTL design, and again with the ``ids_cmd`` netlist. In both runs the six
-pictures (96 macroblocks, 22,554 cycles) were equal to ffmpeg's decode byte
-for byte, in under a minute of simulation after a build of about 28 minutes
-that peaked at 1.7 GiB. A run with the ``ids_cmd``, ``ids_bsr`` and
-``ids_cavlc`` netlists together was stopped before its build finished, and no
-other unit netlist has been simulated. The reset from unknown values has not
-been simulated on any netlist. Every netlist used here was synthesized by
-``make synth`` from RTL identical to this revision's.
+===========  =======  ==========  ==============  ==============  =======
+Unit         Cells    Flip-flops  Verilator,      Verilator,      Icarus
+                                  cell functions  cell models
+===========  =======  ==========  ==============  ==============  =======
+ids_cavlc    37,549   4,436       597, 2 min 19   878, 3 min 25   388
+ids_bsr      53,240   6,150       814, 2 min 26   1,199, 3 min 49 545
+ids_cmd      58,216   13,247      947, 2 min 42   1,594, 3 min 10 634
+===========  =======  ==========  ==============  ==============  =======
+
+The cell functions need 16 to 17 KiB per cell in Verilator against 23 to 28
+KiB with the cell models, because each cell becomes one assignment instead of
+the model's primitives and internal nets. Icarus needs 10.5 to 11 KiB per
+cell. Flattening each cell into the gates Yosys reads from its liberty
+function (``read_liberty`` without ``-lib``, ``flatten``, ``write_verilog``)
+was tried by hand on ``ids_bsr`` and needed 1,156 MiB, no better than the cell
+models, because each cell then becomes about five gates with a net each.
+Without hierarchical blocks, the whole netlist would need about 19 GiB to
+verilate with the cell functions and 27 to 33 GiB with the cell models.
+Verilator's own options did not help on the ``ids_cmd`` netlist with the cell
+models on an earlier revision: ``-fno-dfg`` raised the peak from 1.6 to
+2.2 GiB, and ``-O0`` and ``-fno-inline`` had used more than twice the
+processor time of the plain run when they were stopped.
+
+``make gls-unit`` passed ``ippp-ref1`` on an earlier revision with the
+``ids_cavlc`` netlist inside the RTL design, and again with the ``ids_cmd``
+netlist. In both runs the six pictures (96 macroblocks, 22,554 cycles) were
+equal to ffmpeg's decode byte for byte, in under a minute of simulation after
+a build of about 28 minutes that peaked at 1.7 GiB. It was not run on this
+revision.
 
 7.4 Not covered
 ---------------
@@ -810,6 +840,11 @@ The runs leave the following out.
   only.
 * In ``make gls-unit``, the paths between a unit netlist and the RTL around
   it, which are the RTL's and not the whole netlist's.
+* The platform's cell models in the Verilator run of ``make gls``, which
+  simulates each cell as its liberty function. The functions are proved
+  equal to the models for the combinational cells the netlists use, and the
+  one flip-flop the netlists use (``DFFHQx4``) is compared with its model
+  over 200 random cycles of known values only.
 
 8. Limitations
 ==============
@@ -824,6 +859,5 @@ The following are not done or not covered.
 * ``make synth`` fails while the ``ids_cavlc`` unit run misses its port
   budget, even where the whole design meets 3.0 ns, because the summary counts
   negative slack in every run.
-* The whole netlist has not been simulated (section 7.3). The gate-level
-  runs that passed have the ``ids_cavlc`` or the ``ids_cmd`` netlist inside
-  the RTL design.
+* The whole netlist is simulated at gate level in one top-level test and a
+  reset from unknown values, on the large build only (section 7.4).

@@ -1367,14 +1367,17 @@ Each line gives the reason.
        routed on an earlier revision and failed its hold repair with the
        earlier port delays on this one. The other blocks were not laid out.
    * - Gate-level runs
-     - ``make gls`` has not passed. Its two runs on the whole large-build
-       netlist, the top-level test in Verilator and the reset from unknown
-       values in Icarus, need 35 to 41 GiB and about 15 GiB to compile,
-       judged from unit netlists by ``make gls-cost``, and were not started
-       (implementation document, section 7.3). ``make gls-unit`` passes
-       ``ippp-ref1`` with the ``ids_cavlc`` or the ``ids_cmd`` netlist
-       inside the RTL design. No other unit netlist has been simulated, and
-       no netlist has been started from unknown values.
+     - ``make gls`` passes outside CI on the whole large-build netlist
+       (implementation document, section 7.3): ``ippp-ref1`` in Verilator,
+       equal to ffmpeg's decode byte for byte, and the reset from unknown
+       values in Icarus with the platform's cell models. It runs one
+       top-level test only, on the large build, before placement and with
+       zero delays, and the Verilator run simulates each cell as its liberty
+       function, proved equal to the cell models for the combinational cells
+       the netlist uses and compared over 200 random cycles for its
+       flip-flop. The Icarus compile needs 12.1 GiB, so it needs a machine
+       with other large runs held back. The small build's netlist and the
+       other tests are not run at gate level.
    * - Review of later architecture changes
      - The review of the later changes (Design Review Findings, section 4)
        worked cases through the architecture and interface documents only.

@@ -159,12 +159,7 @@ GLS_MIX_DIR   = $(GLS_DIR)/unit-$(subst $(eval) ,-,$(strip $(GLS_UNITS)))
 GLS_MIX_NETS  = $(foreach u,$(GLS_UNITS),$(GLS_SYN_DIR)/$(u)/results/asap7/ids_$(u)/base/1_2_yosys.v)
 
 gls-unit:
-	@for u in $(GLS_UNITS); do \
-	  net=$(GLS_SYN_DIR)/$$u/results/asap7/ids_$$u/base/1_2_yosys.v; \
-	  [ "$$(cat $(GLS_SYN_DIR)/$$u/status 2>/dev/null)" = ok ] && [ -s $$net ] \
-	    || { echo "gls-unit: ids_$$u has no usable netlist ($$net)"; exit 1; }; \
-	  echo "ids_$$u netlist, revision $$(cat $(GLS_SYN_DIR)/$$u/revision)"; \
-	done
+	@bash dv/gls/netlists.sh $(GLS_SYN_DIR) $(GLS_MIX_DIR) $(GLS_UNITS)
 	@$(MAKE) --no-print-directory $(GLS_MIX_DIR)/large/Vids_top
 	IDS_TEST_LIMIT=$(GLS_LIMIT) dv/tests/run_top.sh --set default --only $(GLS_TEST) \
 	  --build $(GLS_MIX_DIR) --jobs 1
@@ -201,9 +196,9 @@ GLS_COST_VLT    = $(VERILATOR) --cc $(GLS_VFLAGS) $(GLS_WAIVERS) --x-assign uniq
                   --x-initial unique --top-module ids_$(GLS_UNIT)
 
 gls-cost: $(GLS_DIR)/cells/functions.v
-	@[ "$$(cat $(GLS_SYN_DIR)/$(GLS_UNIT)/status 2>/dev/null)" = ok ] && [ -s $(GLS_UNIT_NET) ] \
-	  || { echo "gls-cost: $(GLS_UNIT_NET) missing or its run failed"; exit 1; }
 	@rm -rf $(GLS_COST_DIR); mkdir -p $(GLS_COST_DIR)
+	@bash dv/gls/netlists.sh $(GLS_SYN_DIR) $(GLS_COST_DIR) $(GLS_UNIT) > /dev/null \
+	  || { bash dv/gls/netlists.sh $(GLS_SYN_DIR) $(GLS_COST_DIR) $(GLS_UNIT) | grep '^gls:'; exit 1; }
 	@echo "ids_$(GLS_UNIT): $$(grep -c '_ASAP7_75t_R ' $(GLS_UNIT_NET)) cells," \
 	  "$$(grep -c 'DFF[A-Za-z0-9]*_ASAP7_75t_R ' $(GLS_UNIT_NET)) flip-flops," \
 	  "revision $$(cat $(GLS_SYN_DIR)/$(GLS_UNIT)/revision)"

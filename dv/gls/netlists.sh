@@ -10,6 +10,9 @@ mkdir -p "$out_dir"
 
 status=0
 top="$syn_dir/top/ids_top.v"
+# Everything synthesis reads: the RTL, the flow settings and constraints,
+# and the register map header the RTL includes
+design_paths="rtl syn include"
 list=()
 revisions=()
 
@@ -23,19 +26,48 @@ record() {
     status=1
     return
   fi
+  # Stale: synthesized from a tree with uncommitted changes, whose sources
+  # cannot be known, or from a revision whose design sources differ from
+  # those of this tree (committed or not)
+  if [[ "$revision" == *-dirty ]]; then
+    echo "gls: $name netlist is stale: synthesized from revision $revision," \
+      "with uncommitted changes (make synth BUILDS=large SYN_UNITS=${name#ids_})"
+    status=1
+    return
+  fi
+  if ! git cat-file -e "$revision^{commit}" 2>/dev/null; then
+    echo "gls: $name netlist is stale: revision $revision is not in this repository"
+    status=1
+    return
+  fi
+  if ! git diff --quiet "$revision" -- $design_paths \
+    || [ -n "$(git ls-files --others --exclude-standard -- $design_paths)" ]; then
+    echo "gls: $name netlist is stale: the design sources changed since revision $revision" \
+      "(make synth BUILDS=large SYN_UNITS=${name#ids_})"
+    status=1
+    return
+  fi
   list+=("$(realpath "$netlist")")
 }
 
-# Top-level glue and its unit list
-if [ ! -s "$top" ] || [ ! -s "$top.units" ]; then
-  echo "gls: $top or its unit list is missing (make synth BUILDS=large)"
-  exit 1
+# Top-level glue and its unit list, or the units named after the folders
+shift 2
+if [ $# -gt 0 ]; then
+  for unit in "$@"; do
+    dir="$syn_dir/$unit"
+    record "ids_$unit" "$dir" "$dir/results/asap7/ids_$unit/base/1_2_yosys.v"
+  done
+else
+  if [ ! -s "$top" ] || [ ! -s "$top.units" ]; then
+    echo "gls: $top or its unit list is missing (make synth BUILDS=large)"
+    exit 1
+  fi
+  record ids_top "$syn_dir/top" "$top"
+  for unit in $(cat "$top.units"); do
+    dir="$syn_dir/${unit#ids_}"
+    record "$unit" "$dir" "$dir/results/asap7/$unit/base/1_2_yosys.v"
+  done
 fi
-record ids_top "$syn_dir/top" "$top"
-for unit in $(cat "$top.units"); do
-  dir="$syn_dir/${unit#ids_}"
-  record "$unit" "$dir" "$dir/results/asap7/$unit/base/1_2_yosys.v"
-done
 
 # Revision table, kept beside the results
 {

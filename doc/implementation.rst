@@ -647,9 +647,14 @@ synthesize. The netlist is the one ``make synth`` leaves in the build folder:
 the top-level netlist of the whole-design run (``build/syn/large/top/ids_top.v``)
 and the unit netlists it instantiates
 (``build/syn/large/<unit>/results/asap7/ids_<unit>/base/1_2_yosys.v``). The
-target first checks that the top-level netlist and every unit netlist it names
-exist and come from a run whose status is ``ok``, and fails otherwise. The
-source revision that ``make synth`` recorded for each netlist is written to
+target first checks (``dv/gls/netlists.sh``) that the top-level netlist and
+every unit netlist it names exist and come from a run whose status is ``ok``,
+and that none is stale: a netlist is stale when ``make synth`` recorded a
+revision with uncommitted changes (``-dirty``), whose sources cannot be known,
+a revision that is not in the repository, or one whose ``rtl/``, ``syn/`` or
+``include/`` differ from those of the tree the check runs in, committed or
+not. It fails, naming each such netlist, otherwise. The source revision that
+``make synth`` recorded for each netlist is written to
 ``build/gls/revisions.txt`` with the revision of the run itself, and printed
 at the end.
 
@@ -668,8 +673,8 @@ outputs of the platform's Verilog model of that cell, and compares each
 flip-flop the netlists use with its model in Icarus Verilog over 200 random
 clock cycles, because that model is a user-defined primitive, which Yosys does
 not read. The netlists' instances, nets and macros are simulated as
-synthesized; only the description of each cell changes. On the ``ids_bsr``
-netlist this needs two thirds of the memory of the cell models
+synthesized; only the description of each cell changes. On the unit netlists
+measured this needs 60 to 70 percent of the memory of the cell models
 (section 7.3).
 
 Each unit netlist with flip-flops is verilated and compiled as a
@@ -702,9 +707,10 @@ unknown. The cell models carry zero delays, and their ``specify`` blocks are
 ignored, so both runs are functional. The testbench holds ``rst_n`` low for
 16 cycles with the APB and AXI inputs idle, releases it, and samples the
 control outputs (``pready``, ``pslverr``, ``irq`` and every AXI valid and
-ready) half a cycle after each rising edge. From the second reset cycle on, each must be 0 as section 3.1 of
-the interface specification requires. In the 64 cycles after reset each must
-be 0 or 1. Any other value fails the run.
+ready) half a cycle after each rising edge. From the second reset cycle on,
+each must be 0 as section 3.1 of the interface specification requires. In
+the 64 cycles after reset each must be 0 or 1. Any other value fails the
+run.
 
 ``make gls`` runs both and fails if either fails.
 
@@ -717,13 +723,15 @@ stays RTL. ``dv/gls/unit_wrapper.py`` renames each unit netlist and wraps it
 in a module with the RTL unit's name and ports, which connects each flattened
 netlist port (``pic.start``) to the interface member of that name. The RTL
 units are built with ``IDS_ASAP7_MACROS`` defined, as they are synthesized.
-The bound checkers are left out, and a unit needs a netlist of status ``ok``.
-The build needs the memory of the units chosen, not of the whole design.
+The bound checkers are left out, and each unit's netlist must pass the check
+of section 7.1. The build needs the memory of the units chosen, not of the
+whole design.
 
-``make gls-cost GLS_UNIT=<unit>`` compiles one unit netlist alone with each
-tool of ``GLS_COST_TOOLS``: ``verilator`` verilates it with the cell functions
-of ``make gls``, ``verilator-models`` with the platform's cell models, and
-``icarus`` elaborates it in Icarus Verilog with the cell models (``-tnull``).
+``make gls-cost GLS_UNIT=<unit>`` checks the unit's netlist as in section 7.1
+and compiles it alone with each tool of ``GLS_COST_TOOLS``: ``verilator``
+verilates it with the cell functions of ``make gls``, ``verilator-models``
+with the platform's cell models, and ``icarus`` elaborates it in Icarus
+Verilog with the cell models (``-tnull``).
 It prints the wall time and peak resident memory of each, so that the cost of
 the whole-netlist runs can be judged before they are started.
 
@@ -755,38 +763,51 @@ GLS_MEMORY      none                          virtual memory cap of each
 
 The netlists were made by ``make synth BUILDS=large`` in one build folder:
 ``ids_cmd``, ``ids_bsr``, ``ids_cavlc``, ``ids_cabac``, ``ids_mbp``,
-``ids_itq``, ``ids_ref`` and ``ids_mci`` on revision ``9663903``, ``ids_ipr``
-and ``ids_dbf`` on the same revision with uncommitted changes outside
-``rtl/``, ``syn/`` and ``include/`` (recorded as ``9663903-dirty``), and
+``ids_itq``, ``ids_ref`` and ``ids_mci`` on revision ``9663903``, and
 ``ids_axi``, ``ids_ent_mux`` and the whole-design run on revision
-``5ffbf21``. The two revisions have the same ``rtl/``, ``syn/`` and
-``include/``, and so has this revision, so every netlist comes from the RTL of
-this revision. The whole netlist has 1,219,542 cells, 146,273 flip-flops and
-182 macros, the figures of section 3. The machine has 23 GiB, shared with the
-layout runs of section 5, and new layout blocks were held back while the
-Icarus run and the Verilator build ran.
+``5ffbf21``. ``ids_ipr`` and ``ids_dbf`` were first made on ``9663903`` with
+uncommitted changes to files of ``dv/gls`` and ``doc`` (recorded as
+``9663903-dirty``), and the runs below used those two netlists. The stale
+check of section 7.1 was added after those runs and rejects them, so both
+units were synthesized again on revision ``14bd489``, and the new netlists are
+byte for byte the ones simulated (``cmp``). ``9663903``, ``5ffbf21``,
+``14bd489`` and this revision have the same ``rtl/``, ``syn/`` and
+``include/``, so every netlist comes from the RTL of this revision, and all
+of them pass the check. The whole netlist has 1,219,542 cells, 146,273
+flip-flops and 182 macros, the figures of section 3. The machine has 23 GiB,
+shared with the layout runs of section 5, and new layout blocks were held
+back while the Icarus compile and the Verilator build ran.
 
 ``make gls`` passed on the netlists above, with Verilator 5.052 and Icarus
-Verilog 13. The Verilator run decoded ``ippp-ref1`` (six CAVLC pictures of
-64x64, one I and five P, 96 macroblocks) in 23,151 cycles and 296 s of
-simulation, and every picture was equal to ffmpeg's decode byte for byte.
-The model was built at ``-O0`` with three blocks at once (``GLS_JOBS=3``)
-in about 36 minutes: the cell check and the port renaming in about a minute,
-a planning run of seconds, and 34 min 25 s to verilate and compile the
-blocks and the top level, which wrote 458 MB of C++. The largest Verilator
-or compiler process peaked at 2.9 GiB (3,043,816 KiB), and the three block
-runs held up to about 6.5 GiB together at the times they were read
-(``ps``). The model held about 72 MiB while it ran. The cell check proved
+Verilog 13, on revision ``f447c9f`` with uncommitted changes to the
+documents. It ran for 9 min 10 s, with both models built before by its own
+targets. It has not been run since the stale check was added. Run again, it
+rebuilds both models, because the two netlists made again are newer files,
+which takes about 45 minutes and 12.1 GiB.
+
+The Verilator run decoded ``ippp-ref1`` (six CAVLC pictures of 64x64, one I
+and five P, 96 macroblocks) in 23,151 cycles and 296 s of simulation, and
+every picture was equal to ffmpeg's decode byte for byte. The RTL harness of
+``make test-top``, run on revision ``f447c9f``, took the same 23,151 cycles on
+the same row, with the same cycles per macroblock, reference bytes and read
+occupancy. The model was built at ``-O0`` with three blocks at once
+(``GLS_JOBS=3``) in about 36 minutes: the cell check and the port renaming in
+about a minute, a planning run of seconds, and 34 min 25 s to verilate and
+compile the blocks and the top level, which wrote 458 MB of C++. The largest
+Verilator or compiler process peaked at 2.9 GiB (3,043,816 KiB), and the
+three block runs held up to about 6.5 GiB together at the times they were
+read (``ps``). The model held about 72 MiB while it ran. The cell check proved
 the 64 combinational cell types of the netlists equal to their models and
 compared the flip-flop ``DFFHQx4`` with its model.
 
-The Icarus run (``make gls-reset``) passed. Icarus Verilog 13 compiled the
-whole netlist with the cell models in 3 min 29 s with a peak of 12.1 GiB
-(12,671,072 KiB), about 10 KiB per cell as the unit netlists predicted, and
-the simulation took 3 min 5 s and 4.4 GiB, nearly all of it to load the
-design. Every control output was 0 at every sample of the reset from the
-first one, and 0 or 1 in the 64 cycles after it, with ``m_axi_bready`` and
-``m_axi_rready`` at 1 and the others at 0.
+The Icarus run passed alone (``make gls-reset``) and again in ``make gls``,
+which reused its compiled design. Icarus Verilog 13 compiled the whole
+netlist with the cell models in 3 min 29 s with a peak of 12.1 GiB
+(12,671,072 KiB), about 10 KiB per cell as the unit netlists predicted. The
+simulation took 3 min 5 s and 2 min 57 s and 4.4 GiB, nearly all of it to
+load the design. Every control output was 0 at every sample of the reset from
+the first one, and 0 or 1 in the 64 cycles after it, with ``m_axi_bready``
+and ``m_axi_rready`` at 1 and the others at 0.
 
 The compile cost of single unit netlists, measured by ``make gls-cost`` with
 ``GLS_COST_TOOLS="verilator verilator-models icarus"`` on the netlists above
@@ -795,14 +816,14 @@ below. The ``ids_bsr`` row was run by hand with the commands of the target,
 its Icarus figure from a full compile instead of ``-tnull``. Memory is the
 peak resident size of the tool in MiB, and the times are wall times.
 
-===========  =======  ==========  ==============  ==============  =======
-Unit         Cells    Flip-flops  Verilator,      Verilator,      Icarus
-                                  cell functions  cell models
-===========  =======  ==========  ==============  ==============  =======
-ids_cavlc    37,549   4,436       597, 2 min 19   878, 3 min 25   388
-ids_bsr      53,240   6,150       814, 2 min 26   1,199, 3 min 49 545
-ids_cmd      58,216   13,247      947, 2 min 42   1,594, 3 min 10 634
-===========  =======  ==========  ==============  ==============  =======
+===========  =======  ==========  ===============  ===============  =======
+Unit         Cells    Flip-flops  Verilator,       Verilator,       Icarus
+                                  cell functions   cell models
+===========  =======  ==========  ===============  ===============  =======
+ids_cavlc    37,549   4,436       597, 2 min 19    878, 3 min 25    388
+ids_bsr      53,240   6,150       814, 2 min 26    1,199, 3 min 49  545
+ids_cmd      58,216   13,247      947, 2 min 42    1,594, 3 min 10  634
+===========  =======  ==========  ===============  ===============  =======
 
 The cell functions need 16 to 17 KiB per cell in Verilator against 23 to 28
 KiB with the cell models, because each cell becomes one assignment instead of

@@ -33,11 +33,12 @@ gls-netlists:
 # Verilator, harness of the top-level tests
 # ----------------------------------------------------------------------------
 # The whole netlist is verilated with each standard cell as the function its
-# liberty file gives (cell_functions.py), which needs about two thirds of the
+# liberty file gives (cell_functions.py), which needs 60 to 70 percent of the
 # memory of the platform's cell models, and with each unit netlist as a
 # hierarchical block, so that each unit is verilated and compiled on its own.
-# cell_check.py first proves every cell function the netlists use equal to
-# the platform's Verilog model of that cell. The hierarchical build needs
+# cell_check.py first proves every combinational cell function the netlists
+# use equal to the platform's Verilog model of that cell, and compares each
+# flip-flop with its model in simulation. The hierarchical build needs
 # plain port names (plain_ports.py). The bound checkers name internal signals
 # of the RTL, which a netlist does not have, so this build leaves them out.
 # GLS_VFLAGS adds Verilator options, GLS_MEMORY caps the virtual memory of

@@ -781,9 +781,12 @@ back while the Icarus compile and the Verilator build ran.
 ``make gls`` passed on the netlists above, with Verilator 5.052 and Icarus
 Verilog 13, on revision ``f447c9f`` with uncommitted changes to the
 documents. It ran for 9 min 10 s, with both models built before by its own
-targets. It has not been run since the stale check was added. Run again, it
-rebuilds both models, because the two netlists made again are newer files,
-which takes about 45 minutes and 12.1 GiB.
+targets. Since the stale check was added, ``make gls-top`` passed again on
+revision ``7e62274`` (same row, 23,151 cycles, every picture equal), which
+rebuilt the Verilator model because the two netlists made again are newer
+files: 29 min 58 s in all, 23 min 33 s of it for the hierarchical build, with
+a largest process of 2.9 GiB. ``make gls-reset`` has not been run again since
+the check was added; it would compile Icarus again, in about 12.1 GiB.
 
 The Verilator run decoded ``ippp-ref1`` (six CAVLC pictures of 64x64, one I
 and five P, 96 macroblocks) in 23,151 cycles and 296 s of simulation, and

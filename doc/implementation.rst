@@ -626,36 +626,70 @@ synthesize. The netlist is the one ``make synth`` leaves in the build folder:
 the top-level netlist of the whole-design run (``build/syn/large/top/ids_top.v``)
 and the unit netlists it instantiates
 (``build/syn/large/<unit>/results/asap7/ids_<unit>/base/1_2_yosys.v``). The
-target first checks that the top-level netlist and every unit netlist it names
-exist and come from a run whose status is ``ok``, and fails otherwise. The
-source revision that ``make synth`` recorded for each netlist is written to
+target first checks (``dv/gls/netlists.sh``) that the top-level netlist and
+every unit netlist it names exist and come from a run whose status is ``ok``,
+and that none is stale: a netlist is stale when ``make synth`` recorded a
+revision with uncommitted changes (``-dirty``), whose sources cannot be known,
+a revision that is not in the repository, or one whose ``rtl/``, ``syn/`` or
+``include/`` differ from those of the tree the check runs in, committed or
+not. It fails, naming each such netlist, otherwise. The source revision that
+``make synth`` recorded for each netlist is written to
 ``build/gls/revisions.txt`` with the revision of the run itself, and printed
 at the end.
 
-Both simulators read the platform's Verilog cell models where the flow
-installs them (the ``*RVT*`` files and ``empty.v`` of
-``platforms/asap7/verilog/stdcell``) and the macro models of
-``syn/ids_ram_macros.v``. The cell models carry zero delays, and their
-``specify`` blocks are ignored, so both runs are functional.
-
 The first run builds the top-level testbench with Verilator around the
-netlist's ``ids_top``, whose flat ports are those of the RTL. The bound
-checkers name internal signals of the RTL that a netlist does not have, so
-they are left out of this build. Every flip-flop and macro word starts from a
-random value (``--x-initial unique``, with the testbench seeding Verilator's
-random reset). The top-level runner then decodes one test of the default set
-(``GLS_TEST``, by default ``ippp-ref1``, CAVLC I and P pictures of 64x64, six
-frames) with the stream and golden decode it makes from ffmpeg, and compares
-every frame byte for byte as in ``make test-top``.
+netlist's ``ids_top``, whose flat ports are those of the RTL. It does not read
+the platform's Verilog cell models. ``dv/gls/cell_functions.py`` writes one
+module per standard cell from the five liberty files that synthesis maps to
+(``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS``): an assignment of the
+liberty function to each output and, for a flip-flop, a register loaded with
+its ``next_state`` on its ``clocked_on`` edge. A cell whose liberty
+description it does not model (the clock gating cells, latches, flip-flops
+with asynchronous set or clear) gets no module, so a netlist holding one does
+not elaborate. Before the build, ``dv/gls/cell_check.py`` proves with Yosys
+(a miter and SAT) that each combinational cell the netlists use gives the
+outputs of the platform's Verilog model of that cell, and compares each
+flip-flop the netlists use with its model in Icarus Verilog over 200 random
+clock cycles, because that model is a user-defined primitive, which Yosys does
+not read. The netlists' instances, nets and macros are simulated as
+synthesized; only the description of each cell changes. On the unit netlists
+measured this needs 60 to 70 percent of the memory of the cell models
+(section 7.3).
 
-The second run compiles the same netlist with Icarus Verilog and the testbench
+Each unit netlist with flip-flops is verilated and compiled as a
+hierarchical block of Verilator (``--hierarchical``), so that the memory of
+each step is that of one unit. The units without flip-flops (``ids_ent_mux``)
+stay in the top level. Verilator's block wrappers do not escape the netlists'
+flattened port names (``pic.start``), so ``dv/gls/plain_ports.py`` renames each
+escaped port of a unit to a plain identifier (``pic__start``) in the unit
+netlist and in the top-level pin connections, and changes nothing else.
+Verilator plans the build from the top level and a module of each unit's
+ports alone, and the build then verilates each block from its own netlist and
+the top level from the blocks' wrappers, so that no Verilator run reads the
+whole netlist. The target fails if a block's run did not read its netlist.
+``GLS_JOBS`` blocks are verilated and compiled at once.
+
+The bound checkers name internal signals of the RTL that a netlist does not
+have, so they are left out of this build. Every flip-flop and macro word
+starts from a random value (``--x-initial unique``, with the testbench
+seeding Verilator's random reset). The top-level runner then decodes one test
+of the default set (``GLS_TEST``, by default ``ippp-ref1``, CAVLC I and P
+pictures of 64x64, six frames) with the stream and golden decode it makes
+from ffmpeg, and compares every frame byte for byte as in ``make test-top``.
+
+The second run compiles the same netlist, as synthesized, with Icarus Verilog,
+the platform's Verilog cell models where the flow installs them (the
+``*RVT*`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``), the
+macro models of ``syn/ids_ram_macros.v`` and the testbench
 ``dv/gls/ids_gls_reset_tb.sv``, so every net, flip-flop and macro word starts
-unknown. The testbench holds ``rst_n`` low for 16 cycles with the APB and AXI
-inputs idle, releases it, and samples the control outputs (``pready``,
-``pslverr``, ``irq`` and every AXI valid and ready) half a cycle after each
-rising edge. From the second reset cycle on, each must be 0 as section 3.1 of
-the interface specification requires. In the 64 cycles after reset each must
-be 0 or 1. Any other value fails the run.
+unknown. The cell models carry zero delays, and their ``specify`` blocks are
+ignored, so both runs are functional. The testbench holds ``rst_n`` low for
+16 cycles with the APB and AXI inputs idle, releases it, and samples the
+control outputs (``pready``, ``pslverr``, ``irq`` and every AXI valid and
+ready) half a cycle after each rising edge. From the second reset cycle on,
+each must be 0 as section 3.1 of the interface specification requires. In
+the 64 cycles after reset each must be 0 or 1. Any other value fails the
+run.
 
 ``make gls`` runs both and fails if either fails.
 
@@ -668,13 +702,17 @@ stays RTL. ``dv/gls/unit_wrapper.py`` renames each unit netlist and wraps it
 in a module with the RTL unit's name and ports, which connects each flattened
 netlist port (``pic.start``) to the interface member of that name. The RTL
 units are built with ``IDS_ASAP7_MACROS`` defined, as they are synthesized.
-The bound checkers are left out, and a unit needs a netlist of status ``ok``.
-The build needs the memory of the units chosen, not of the whole design.
+The bound checkers are left out, and each unit's netlist must pass the check
+of section 7.1. The build needs the memory of the units chosen, not of the
+whole design.
 
-``make gls-cost GLS_UNIT=<unit>`` verilates one unit netlist and elaborates
-it in Icarus Verilog (``-tnull``), each on its own, and prints the wall time
-and peak resident memory of each tool, so that the cost of the whole-netlist
-runs can be judged before they are started.
+``make gls-cost GLS_UNIT=<unit>`` checks the unit's netlist as in section 7.1
+and compiles it alone with each tool of ``GLS_COST_TOOLS``: ``verilator``
+verilates it with the cell functions of ``make gls``, ``verilator-models``
+with the platform's cell models, and ``icarus`` elaborates it in Icarus
+Verilog with the cell models (``-tnull``).
+It prints the wall time and peak resident memory of each, so that the cost of
+the whole-netlist runs can be judged before they are started.
 
 The settings of the three targets are listed below.
 
@@ -686,60 +724,109 @@ GLS_TEST        ``ippp-ref1``                 row of the top-level test list
 GLS_LIMIT       36000                         time limit of the test in seconds
 GLS_UNITS       ``cavlc``                     units of ``make gls-unit``
 GLS_UNIT        ``cmd``                       unit of ``make gls-cost``
-GLS_OPT         ``-O1``                       C++ optimization of the model
+GLS_COST_TOOLS  ``verilator icarus``          tools of ``make gls-cost``
+GLS_JOBS        2                             blocks verilated and compiled
+                                              at once by ``make gls``
+GLS_OPT         ``-O0``                       C++ optimization of the model
+                                              of ``make gls``
+GLS_UNIT_OPT    ``-O1``                       C++ optimization of the model
+                                              of ``make gls-unit``
 GLS_VFLAGS      none                          further Verilator options
 GLS_MEMORY      none                          virtual memory cap of each
-                                              compile and of the Icarus run
-                                              in KiB
+                                              build step and of the Icarus
+                                              run in KiB
 ==============  ============================  ===================================
 
 7.3 Results
 -----------
 
-``make gls`` has not passed, and neither of its runs has been made on the
-whole netlist. The compile cost of single unit netlists, measured by
-``make gls-cost`` on this revision with Verilator 5.052 and Icarus Verilog 13
-on a loaded machine, is listed below. Memory is the peak resident size of the
-tool.
+The netlists were made by ``make synth BUILDS=large`` in one build folder:
+``ids_cmd``, ``ids_bsr``, ``ids_cavlc``, ``ids_cabac``, ``ids_mbp``,
+``ids_itq``, ``ids_ref`` and ``ids_mci`` on revision ``9663903``, and
+``ids_axi``, ``ids_ent_mux`` and the whole-design run on revision
+``5ffbf21``. ``ids_ipr`` and ``ids_dbf`` were first made on ``9663903`` with
+uncommitted changes to files of ``dv/gls`` and ``doc`` (recorded as
+``9663903-dirty``), and the runs below used those two netlists. The stale
+check of section 7.1 was added after those runs and rejects them, so both
+units were synthesized again on revision ``14bd489``, and the new netlists are
+byte for byte the ones simulated (``cmp``). ``9663903``, ``5ffbf21``,
+``14bd489`` and this revision have the same ``rtl/``, ``syn/`` and
+``include/``, so every netlist comes from the RTL of this revision, and all
+of them pass the check. The whole netlist has 1,219,542 cells, 146,273
+flip-flops and 182 macros, the figures of section 3. The machine has 23 GiB,
+shared with the layout runs of section 5, and new layout blocks were held
+back while the Icarus compile and the Verilator build ran.
 
-===========  =======  ==========  ===========  ============  ============
-Unit         Cells    Flip-flops  Verilator    Verilator     Icarus
-                                  memory       wall time     memory
-                                  (MiB)                      (MiB)
-===========  =======  ==========  ===========  ============  ============
-ids_cavlc    37,383   4,436       879          8 min 14 s    389
-ids_cmd      58,216   13,247      1,602        8 min 48 s    635
-ids_bsr      71,142   10,374      not run      not run       707
-ids_cabac    112,815  10,642      not run      not run       1,109
-ids_mbp      185,827  24,743      not run      not run       1,842
-===========  =======  ==========  ===========  ============  ============
+``make gls`` passed on the netlists above, with Verilator 5.052 and Icarus
+Verilog 13, on revision ``f447c9f`` with uncommitted changes to the
+documents. It ran for 9 min 10 s, with both models built before by its own
+targets. Since the stale check was added, ``make gls-top`` passed again on
+revision ``7e62274`` (same row, 23,151 cycles, every picture equal), which
+rebuilt the Verilator model because the two netlists made again are newer
+files: 29 min 58 s in all, 23 min 33 s of it for the hierarchical build, with
+a largest process of 2.9 GiB. ``make gls-reset`` has not been run again since
+the check was added; it would compile Icarus again, in about 12.1 GiB.
 
-Icarus needs about 10 KiB per cell in every unit measured, and Verilator 24
-to 28 KiB in the two units measured. The whole large-build netlist of
-1,533,141 cells would therefore need 35 to 41 GiB to verilate and about
-15 GiB to elaborate in Icarus. The machine on which this revision was checked
-has 24 GB, shared with other runs, so neither run was started. A machine with
-more than 41 GiB free is expected to be enough, but none has been tried.
+The Verilator run decoded ``ippp-ref1`` (six CAVLC pictures of 64x64, one I
+and five P, 96 macroblocks) in 23,151 cycles and 296 s of simulation, and
+every picture was equal to ffmpeg's decode byte for byte. The RTL harness of
+``make test-top``, run on revision ``f447c9f``, took the same 23,151 cycles on
+the same row, with the same cycles per macroblock, reference bytes and read
+occupancy. The model was built at ``-O0`` with three blocks at once
+(``GLS_JOBS=3``) in about 36 minutes: the cell check and the port renaming in
+about a minute, a planning run of seconds, and 34 min 25 s to verilate and
+compile the blocks and the top level, which wrote 458 MB of C++. The largest
+Verilator or compiler process peaked at 2.9 GiB (3,043,816 KiB), and the
+three block runs held up to about 6.5 GiB together at the times they were
+read (``ps``). The model held about 72 MiB while it ran. The cell check proved
+the 64 combinational cell types of the netlists equal to their models and
+compared the flip-flop ``DFFHQx4`` with its model.
 
-Verilator's own remedies did not help on the ``ids_cmd`` netlist, each run by
-hand with the command of ``make gls-cost`` and the option added.
-``-fno-dfg`` raised the peak from 1.6 to 2.2 GiB. ``-O0`` and
-``-fno-inline`` had used more than twice the processor time of the plain run
-when they were stopped, with their memory still growing. Verilating each unit
-as a hierarchical block (``--hierarchical``) fails, because the wrapper that
-Verilator writes for a block does not escape the flattened port names of the
-netlists (``pic.start``). Each block's run also parses every input file, so it
-would not have saved memory.
+The Icarus run passed alone (``make gls-reset``) and again in ``make gls``,
+which reused its compiled design. Icarus Verilog 13 compiled the whole
+netlist with the cell models in 3 min 29 s with a peak of 12.1 GiB
+(12,671,072 KiB), about 10 KiB per cell as the unit netlists predicted. The
+simulation took 3 min 5 s and 2 min 57 s and 4.4 GiB, nearly all of it to
+load the design. Every control output was 0 at every sample of the reset from
+the first one, and 0 or 1 in the 64 cycles after it, with ``m_axi_bready``
+and ``m_axi_rready`` at 1 and the others at 0.
 
-``make gls-unit`` passed ``ippp-ref1`` with the ``ids_cavlc`` netlist inside
-the RTL design, and again with the ``ids_cmd`` netlist. In both runs the six
-pictures (96 macroblocks, 22,554 cycles) were equal to ffmpeg's decode byte
-for byte, in under a minute of simulation after a build of about 28 minutes
-that peaked at 1.7 GiB. A run with the ``ids_cmd``, ``ids_bsr`` and
-``ids_cavlc`` netlists together was stopped before its build finished, and no
-other unit netlist has been simulated. The reset from unknown values has not
-been simulated on any netlist. Every netlist used here was synthesized by
-``make synth`` from RTL identical to this revision's.
+The compile cost of single unit netlists, measured by ``make gls-cost`` with
+``GLS_COST_TOOLS="verilator verilator-models icarus"`` on the netlists above
+with Verilator 5.052 and Icarus Verilog 13 on a loaded machine, is listed
+below. The ``ids_bsr`` row was run by hand with the commands of the target,
+its Icarus figure from a full compile instead of ``-tnull``. Memory is the
+peak resident size of the tool in MiB, and the times are wall times.
+
+===========  =======  ==========  ===============  ===============  =======
+Unit         Cells    Flip-flops  Verilator,       Verilator,       Icarus
+                                  cell functions   cell models
+===========  =======  ==========  ===============  ===============  =======
+ids_cavlc    37,549   4,436       597, 2 min 19    878, 3 min 25    388
+ids_bsr      53,240   6,150       814, 2 min 26    1,199, 3 min 49  545
+ids_cmd      58,216   13,247      947, 2 min 42    1,594, 3 min 10  634
+===========  =======  ==========  ===============  ===============  =======
+
+The cell functions need 16 to 17 KiB per cell in Verilator against 23 to 28
+KiB with the cell models, because each cell becomes one assignment instead of
+the model's primitives and internal nets. Icarus needs 10.5 to 11 KiB per
+cell. Flattening each cell into the gates Yosys reads from its liberty
+function (``read_liberty`` without ``-lib``, ``flatten``, ``write_verilog``)
+was tried by hand on ``ids_bsr`` and needed 1,156 MiB, no better than the cell
+models, because each cell then becomes about five gates with a net each.
+Without hierarchical blocks, the whole netlist would need about 19 GiB to
+verilate with the cell functions and 27 to 33 GiB with the cell models.
+Verilator's own options did not help on the ``ids_cmd`` netlist with the cell
+models on an earlier revision: ``-fno-dfg`` raised the peak from 1.6 to
+2.2 GiB, and ``-O0`` and ``-fno-inline`` had used more than twice the
+processor time of the plain run when they were stopped.
+
+``make gls-unit`` passed ``ippp-ref1`` on an earlier revision with the
+``ids_cavlc`` netlist inside the RTL design, and again with the ``ids_cmd``
+netlist. In both runs the six pictures (96 macroblocks, 22,554 cycles) were
+equal to ffmpeg's decode byte for byte, in under a minute of simulation after
+a build of about 28 minutes that peaked at 1.7 GiB. It was not run on this
+revision.
 
 7.4 Not covered
 ---------------
@@ -756,6 +843,11 @@ The runs leave the following out.
   only.
 * In ``make gls-unit``, the paths between a unit netlist and the RTL around
   it, which are the RTL's and not the whole netlist's.
+* The platform's cell models in the Verilator run of ``make gls``, which
+  simulates each cell as its liberty function. The functions are proved
+  equal to the models for the combinational cells the netlists use, and the
+  one flip-flop the netlists use (``DFFHQx4``) is compared with its model
+  over 200 random cycles of known values only.
 
 8. Limitations
 ==============
@@ -770,6 +862,5 @@ The following are not done or not covered.
 * ``make synth`` fails while the ``ids_cavlc`` unit run misses its port
   budget, even where the whole design meets 3.0 ns, because the summary counts
   negative slack in every run.
-* The whole netlist has not been simulated (section 7.3). The gate-level
-  runs that passed have the ``ids_cavlc`` or the ``ids_cmd`` netlist inside
-  the RTL design.
+* The whole netlist is simulated at gate level in one top-level test and a
+  reset from unknown values, on the large build only (section 7.4).

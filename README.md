@@ -72,11 +72,11 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
-of the design (`make pnr`) has its flow, block list and summary, and every
-block of the list now fits the block size by its estimates, but only a few
-blocks have been routed; the gate-level runs of the whole netlist (`make gls`)
-need more memory than this machine has and have not run; CI takes 186
-processor-minutes against an aim of about 120. A release needs the layout and gate-level runs.
+of the design (`make pnr`) has run on a few of its 88 blocks only (section
+Layout below); `make gls` passed on netlists synthesized before the last
+changes of `ids_cmd` and `ids_dbf`; CI takes more processor time than its aim
+of about 120 minutes. A release needs every block laid out and the gate-level
+runs on its own revision.
 The full list is in `doc/verification.rst`, section 8.
 
 ## Measured results
@@ -105,11 +105,9 @@ measured alone.
 | Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,092,968 cells, 142,666 flops, 160 macros | `make synth` |
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +190.5 ps, worst path the CABAC engine to bit window loop; 1,219,542 cells, 146,273 flops, 182 macros | `make synth` |
 | Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; units whose RTL did not change were run on an earlier revision with the same RTL | `make synth` |
-| CABAC engine to bit window loop block (`cabac_loop_large`, parts of `ids_cabac`, `ids_ent_mux` and `ids_bsr`), ASAP7, 3.0 ns, routed, WC and BC | every net routed, no DRC, no negative slack | 22,944 cells; setup +82.8 ps (WC) / +1,275.8 ps (BC), hold +52.5 ps / +0.8 ps, reset paths +42 ps or more, 0 unrouted nets, 0 DRC (earlier revision, before the decoding position change in `ids_cabac_ctl`; the summary flags it as stale) | `make pnr PNR_BLOCKS=cabac_loop_large` |
-| Lane blocks of `ids_itq` (`itq_lane_large`, `itq_lane_small`, `itq_idct8_1d`), ASAP7, 3.0 ns, routed, WC and BC, port delays counted from `clk` | every net routed, no DRC, no negative slack | 3,783 / 5,868 / 5,976 cells; setup +585.6 ps or more (WC), hold +3.6 ps or more (BC), 0 unrouted nets, 0 DRC (before the port delays were referred to a register of the block) | `make pnr PNR_BLOCKS="itq_lane_large itq_lane_small itq_idct8_1d"` |
-| `cabac_init` block, ASAP7, 3.0 ns, routed, port delays referred to a register of the block | every net routed, no DRC, no negative slack | 9,702 cells; setup +1,583.6 ps (WC), hold +27.3 ps (WC) / -0.1 ps (BC, two paths), 0 unrouted nets, 0 DRC: fails on hold (run before the 5 ps hold repair margin) | `make pnr PNR_BLOCKS=cabac_init` |
-| Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision with the same RTL of those units) | `make gls-unit` |
-| CABAC arithmetic engine at 3.0 ns, ASAP7, routed | no negative slack | +29 ps setup, no hold violation, no DRC (earlier revision, before the per-outcome second bin kind) | `make synth-unit` |
+| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 4 of 88 run, all 4 pass (table in section Layout) | `make pnr` |
+| Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | pass, 23,151 cycles, the RTL's count; netlists of the RTL of revision `9663903`, before the `ids_cmd` and `ids_dbf` changes of this revision | `make gls` |
+| Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
 The sets below were run on this revision by the make targets named.
 
@@ -120,6 +118,112 @@ The sets below were run on this revision by the make targets named.
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers) | 15 of 15 tasks pass | `make formal` |
 | Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, the latter proved by `make mutant-proofs`), 0 failed | `make mutants` |
+
+## Layout
+
+The design is laid out block by block with the stock OpenROAD flow on ASAP7
+(`make pnr`, one configuration and one constraints file in `syn/orfs`), at
+3.0 ns with the slow (WC) and fast (BC) corners. A block holds at most about
+40,000 cells: a unit whole where it fits, otherwise its large children each
+as a block and its own logic with those children removed, and a module
+instantiated per lane or bank once. The port delays of a block are referred
+to a register of the block, and the resets are timed like any other input.
+Paths between blocks are timed only by `make synth`, before placement, and no
+layout of the whole design has been made (implementation document, section
+5). The table lists every block with the figures of `make pnr-summary`; a
+result counts when every net is routed, the router reports no DRC violation
+and neither corner has negative setup or hold slack.
+
+| Block | Build | Parameters | Cells | Result | Revision |
+|---|---|---|---|---|---|
+| `cabac_loop_large` | large | SMALL=0 | 18,871 | pass | `9663903` |
+| `spill_path_small` | small | SMALL=1 | -- | not run | -- |
+| `axi_large` | large | SMALL=0 | -- | not run | -- |
+| `axi_small` | small | SMALL=1 | -- | not run | -- |
+| `axi_spill_large` | large | SMALL=0 | -- | not run | -- |
+| `axi_spill_small` | small | SMALL=1 | -- | not run | -- |
+| `axi_wr` | both | SMALL=0 | -- | not run | -- |
+| `bsr` | both | SMALL=0 | -- | not run | -- |
+| `bsr_dma` | both | SMALL=0 | -- | not run | -- |
+| `bsr_list` | both | SMALL=0 | -- | not run | -- |
+| `cabac_coef` | both | SMALL=0 | -- | not run | -- |
+| `cabac_ctl` | both | SMALL=0 | -- | not run | -- |
+| `cabac_ctx_large` | large | SMALL=0 | -- | not run | -- |
+| `cabac_ctx_small` | small | SMALL=1 | -- | not run | -- |
+| `cabac_init` | both | SMALL=0 | 9,763 | pass | `9663903` |
+| `cabac_large` | large | SMALL=0 | -- | not run | -- |
+| `cabac_mb_large` | large | SMALL=0 | -- | not run | -- |
+| `cabac_mb_small` | small | SMALL=1 | -- | not run | -- |
+| `cabac_resid_large` | large | SMALL=0 | -- | not run | -- |
+| `cabac_resid_small` | small | SMALL=1 | -- | not run | -- |
+| `cabac_small` | small | SMALL=1 | -- | not run | -- |
+| `cavlc` | both | - | -- | not run | -- |
+| `cmd_fetch_large` | large | SMALL=0 | -- | not run | -- |
+| `cmd_fetch_small` | small | SMALL=1 | -- | not run | -- |
+| `cmd_large` | large | SMALL=0 | -- | not run | -- |
+| `cmd_regs_large` | large | SMALL=0 | -- | not run | -- |
+| `cmd_regs_small` | small | SMALL=1 | -- | not run | -- |
+| `cmd_small` | small | SMALL=1 | -- | not run | -- |
+| `dbf_buf` | both | SMALL=0 | -- | not run | -- |
+| `dbf_edge_large` | large | SMALL=0 | -- | not run | -- |
+| `dbf_edge_small` | small | SMALL=1 | -- | not run | -- |
+| `dbf_emit` | both | SMALL=0 | -- | not run | -- |
+| `dbf_large` | large | SMALL=0 | -- | not run | -- |
+| `dbf_small` | small | SMALL=1 | -- | not run | -- |
+| `dbf_store_large` | large | SMALL=0 | -- | not run | -- |
+| `dbf_store_small` | small | SMALL=1 | -- | not run | -- |
+| `ent_mux` | both | - | 11,352 | pass | `9663903` |
+| `ipr_large` | large | SMALL=0 | -- | not run | -- |
+| `ipr_mbpred` | both | SMALL=0 | -- | not run | -- |
+| `ipr_nxn` | both | SMALL=0 | -- | not run | -- |
+| `ipr_small` | small | SMALL=1 | -- | not run | -- |
+| `itq_buf` | both | SMALL=0 | -- | not run | -- |
+| `itq_idct4` | both | SMALL=0 | -- | not run | -- |
+| `itq_idct8_1d` | both | - | -- | not run | -- |
+| `itq_idct8_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_idct8_small` | small | SMALL=1 | -- | not run | -- |
+| `itq_lane_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_lane_small` | small | SMALL=1 | -- | not run | -- |
+| `itq_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_scale_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_scale_small` | small | SMALL=1 | -- | not run | -- |
+| `itq_seq_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_seq_small` | small | SMALL=1 | -- | not run | -- |
+| `itq_small` | small | SMALL=1 | -- | not run | -- |
+| `mbp_colr_large` | large | SMALL=0 | -- | not run | -- |
+| `mbp_colr_small` | small | SMALL=1 | -- | not run | -- |
+| `mbp_direct` | both | SMALL=0 | -- | not run | -- |
+| `mbp_large` | large | SMALL=0 | -- | not run | -- |
+| `mbp_mvp_large` | large | SMALL=0 | -- | not run | -- |
+| `mbp_mvp_small` | small | SMALL=1 | -- | not run | -- |
+| `mbp_mvpred` | both | SMALL=0 | -- | not run | -- |
+| `mbp_nbctx_large` | large | SMALL=0 | -- | not run | -- |
+| `mbp_nbctx_small` | small | SMALL=1 | -- | not run | -- |
+| `mbp_nbr_large` | large | SMALL=0 | -- | not run | -- |
+| `mbp_nbr_small` | small | SMALL=1 | -- | not run | -- |
+| `mbp_out` | both | SMALL=0 | -- | not run | -- |
+| `mbp_small` | small | SMALL=1 | -- | not run | -- |
+| `mci_buf` | both | SMALL=0 | -- | not run | -- |
+| `mci_filt_lane` | both | SMALL=0 | -- | not run | -- |
+| `mci_filt_large` | large | SMALL=0 | -- | not run | -- |
+| `mci_filt_small` | small | SMALL=1 | -- | not run | -- |
+| `mci_large` | large | SMALL=0 | -- | not run | -- |
+| `mci_rows` | both | SMALL=0 | -- | not run | -- |
+| `mci_seq_large` | large | SMALL=0 | -- | not run | -- |
+| `mci_seq_small` | small | SMALL=1 | -- | not run | -- |
+| `mci_small` | small | SMALL=1 | -- | not run | -- |
+| `mci_wgt` | both | SMALL=0 | -- | not run | -- |
+| `mci_wp_lane` | both | SMALL=0 | -- | not run | -- |
+| `mci_wp_large` | large | SMALL=0 | -- | not run | -- |
+| `mci_wp_small` | small | SMALL=1 | -- | not run | -- |
+| `ref_data_large` | large | SMALL=0 | -- | not run | -- |
+| `ref_data_small` | small | SMALL=1 | -- | not run | -- |
+| `ref_large` | large | SMALL=0 | -- | not run | -- |
+| `ref_small` | small | SMALL=1 | -- | not run | -- |
+| `ref_tag_bank_large` | large | SMALL=0 | -- | not run | -- |
+| `ref_tag_bank_small` | small | SMALL=1 | 4,110 | pass | `9663903` |
+| `ref_tag_large` | large | SMALL=0 | -- | not run | -- |
+| `ref_tag_small` | small | SMALL=1 | -- | not run | -- |
 
 ## Repository
 

@@ -1464,16 +1464,21 @@ Each line gives the reason.
        dominates where blocks carry few coefficients.
    * - Timing closure
      - ``make synth`` meets 3.0 ns before placement in every unit run and in
-       both whole designs on this revision (large build +190.5 ps, small
-       build +264.8 ps, implementation document, section 3). ``make pnr``
+       both whole designs (large build +190.5 ps on revision ``9663903``,
+       small build +264.8 ps on an earlier revision with the same RTL,
+       implementation document, section 3). The changes of ``ids_cmd_fetch``
+       and of ``ids_dbf`` and ``ids_dbf_emit`` made after ``9663903`` have
+       not been synthesized. ``make pnr``
        does not pass. Its block list holds 88 blocks, and by the estimates of
        the implementation document (section 5.3) every one fits the block
        size. With the port delays referred to a register of the block and
        the hold repair margin (section 5.2), ``cabac_loop_large`` (the CABAC
        bit window loop, +131.5 ps on the loop and +107.4 ps worst setup at
        the slow corner), ``ref_tag_bank_small``, ``cabac_init`` and
-       ``ent_mux`` passed on revision ``9663903`` (section 5.4). The other 84
-       blocks were not laid out with these constraints.
+       ``ent_mux`` passed on revision ``9663903`` (section 5.4).
+       ``ref_small`` stopped in pin placement at the default utilization and
+       is laid out again at 28 %. The other blocks were not laid out with
+       these constraints, so none of them has had two attempts.
    * - Gate-level runs
      - ``make gls`` passes outside CI on the whole large-build netlist
        (implementation document, section 7.3): ``ippp-ref1`` in Verilator,
@@ -1485,7 +1490,11 @@ Each line gives the reason.
        the netlist uses and compared over 200 random cycles for its
        flip-flop. The Icarus compile needs 12.1 GiB, so it needs a machine
        with other large runs held back. The small build's netlist and the
-       other tests are not run at gate level.
+       other tests are not run at gate level. The netlists were synthesized
+       from the RTL of revision ``9663903``. ``ids_cmd`` and ``ids_dbf``
+       changed after it, so on this revision ``make gls`` reports those two
+       unit netlists as stale until they are synthesized again, and the pass
+       above does not cover those changes.
    * - Review of later architecture changes
      - The review of the later changes (Design Review Findings, section 4)
        worked cases through the architecture and interface documents only.

@@ -1492,8 +1492,8 @@ Each line gives the reason.
        with other large runs held back. The small build's netlist and the
        other tests are not run at gate level. The netlists were synthesized
        from the RTL of revision ``9663903``. ``ids_cmd`` and ``ids_dbf``
-       changed after it, so on this revision ``make gls`` reports those two
-       unit netlists as stale until they are synthesized again, and the pass
+       changed after it, so on this revision ``make gls`` reports every
+       netlist as stale until the design is synthesized again, and the pass
        above does not cover those changes.
    * - Review of later architecture changes
      - The review of the later changes (Design Review Findings, section 4)

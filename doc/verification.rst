@@ -1581,9 +1581,9 @@ Each line gives the reason.
        pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
        for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - CI processor time
-     - One ``.ci/run`` of this revision took 186 processor-minutes, down
+     - One ``.ci/run`` of this revision took 174 processor-minutes, down
        from 235 on the revision before the build changes of section 11.1
-       (section 11.3). Two cores would need about 95 minutes, inside the
+       (section 11.3). Two cores would need about 90 minutes, inside the
        two-hour limit of a CI run, but the aim of about 120
        processor-minutes is not met after two attempts. Nearly all of the
        rest is simulation of the top-level rows and of the unit tests.
@@ -2368,8 +2368,9 @@ i64-cavlc,i64-cavlc-small,ippp-ref1,ippp-ref3,slices,t8x8-on,cqm-custom,motion-e
 --------------
 
 One run of ``.ci/run`` on a clean clone of this revision, with an empty HOME,
-was made on the eight-core machine while a layout run used three cores and a
-synthesis run up to four, at a lower priority, beside it. Every target
+(``265271f``, whose tests and RTL are those of this revision) was made on the
+eight-core machine while two layout runs of three cores each ran beside it at
+a lower priority. Every target
 passed. The wall and processor times of each target are listed below, in
 seconds, with those of the last run before the changes of section 11.1,
 which a layout run also shared.
@@ -2385,52 +2386,52 @@ which a layout run also shared.
      - Processor before
      - Result
    * - ``make lint``
-     - 103
-     - 100
+     - 111
+     - 104
      - 123
      - 120
      - pass
    * - ``make test``
-     - 2,019
-     - 9,599
+     - 1,516
+     - 8,979
      - 2,427
      - 11,416
-     - 19 of 19 target groups, 216 top-level rows
+     - 19 of 19 target groups, 228 top-level rows
    * - ``make elab``
-     - 138
-     - 223
+     - 135
+     - 216
      - 514
      - 512
      - pass
    * - ``make formal``
-     - 173
-     - 176
+     - 276
+     - 279
      - 192
      - 194
-     - 15 of 15 tasks
+     - 17 of 17 tasks
    * - ``make mutants``
-     - 234
-     - 1,009
+     - 157
+     - 808
      - 284
      - 1,778
      - 31 killed, 2 waived
    * - ``make coverage``
-     - 60
-     - 58
+     - 44
+     - 44
      - 46
      - 45
      - 98.4 % of lines, 97.4 % of branches
    * - Whole run, without the package installation
-     - 2,727
-     - 11,165
+     - 2,239
+     - 10,430
      - 3,586
      - 14,065
      - pass
 
-The whole run took 46 minutes of wall time and 186 processor-minutes,
-against 60 and 235 before. The top-level group (stream generation and 216
-rows) took 5,944 processor seconds of ``make test``, against 7,311. On two
-cores the same work would take about 95 minutes, inside the two-hour limit of
+The whole run took 37 minutes of wall time and 174 processor-minutes,
+against 60 and 235 before. The top-level group (stream generation and 228
+rows) took 5,649 processor seconds of ``make test``, against 7,311. On two
+cores the same work would take about 90 minutes, inside the two-hour limit of
 a CI run, but the aim of about 120 processor-minutes is not met. Further
 savings that were not made:
 

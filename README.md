@@ -114,10 +114,10 @@ The sets below were run on this revision by the make targets named.
 | Set | Result | Make target |
 |---|---|---|
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (80), and the top-level sets | 19 of 19 target groups pass | `make test` |
-| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two pitch, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 216 passed, 0 failed, no expected failures, 51 of 51 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
-| Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers) | 15 of 15 tasks pass | `make formal` |
-| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 51 of 51 cover points | `make coverage` |
-| Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, the latter proved by `make mutant-proofs`), 0 failed | `make mutants` |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 228 passed, 0 failed, no expected failures, 56 of 56 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
+| Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers, slice sequencer markers) | 17 of 17 tasks pass | `make formal` |
+| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 56 of 56 cover points | `make coverage` |
+| Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, both proved by `make mutant-proofs`), 0 failed | `make mutants` |
 
 ## Layout
 
@@ -269,13 +269,13 @@ unit below 90 percent of its lines or branches is not a known issue. The C++
 builds go through ccache (`build/ccache`).
 
 One CI run of this revision on a clean clone with an empty HOME, on eight
-cores beside a layout run and a synthesis run, passed every target in 46
-minutes of wall time and 186 processor-minutes (user and system, package
-installation not counted): 160 for `make test`, 17 for `make mutants` and
-under 4 for each of the others. The harness model is compiled at `-O2`, `make
+cores beside two layout runs, passed every target in 37 minutes of wall time
+and 174 processor-minutes (user and system, package installation not
+counted): 150 for `make test`, 13 for `make mutants` and under 5 for each of
+the others. The harness model is compiled at `-O2`, `make
 elab` runs both builds side by side, and `make mutants` does not repeat the
 unmutated tests that `make test` passed. On two cores the run would take
-about 95 minutes, inside the two-hour limit of a CI run but well above the
+about 90 minutes, inside the two-hour limit of a CI run but well above the
 aim of about 120 processor-minutes (Top-Level Verification, sections 8 and
 11).
 

@@ -94,7 +94,7 @@ measured alone.
 | Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.2 (96.8 / 99.6 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
 | Cycles per macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 600 | 504.8 / 485.6 / 454.0 | `make test-top-later` (`perf-small-qp*`) |
 | Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 483.0 / 468.1 / 451.0 | `make test-top-later` (`perf-small-1920-qp*`) |
-| Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 730.3 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
+| Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 730.2 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
 | Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 662.7 / 611.1 / 550.4 | `make test-top-later` (`perf-large-3840-qp*`) |
 | Reference bytes per inter macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 818.8 / 773.7 / 592.5 | `make test-top-later` (`perf-small-qp*`) |
 | Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 669.0 / 681.9 / 641.6 | `make test-top-later` (`perf-small-1920-qp*`) |

@@ -510,6 +510,7 @@ Block                   Build  Revision  Cells   WC setup  WC hold  BC setup  BC
 ``ref_tag_bank_small``  small  9663903   4,110   +983.9    +44.3    +1,382.0  +4.9     +33    0     0    pass
 ``cabac_init``          both   9663903   9,763   +1,582.3  +27.3    +2,232.4  +4.5     +36    0     0    pass
 ``ent_mux``             both   9663903   11,352  +504.8    +50.0    +1,083.2  +50.0    --     0     0    pass
+``cabac_coef``          both   9663903   14,576  +1,179.6  +22.7    +1,655.7  +5.5     +39    0     0    pass
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
 
 The CABAC bit window loop, from the engine's result register
@@ -546,10 +547,13 @@ iterations (3,916 violations after the first in ``cabac_init``, 3,263 in
 two hours (``cabac_loop_large``) on a machine that other jobs kept at a load
 of about 12 to 22.
 
-The other 84 blocks of ``syn/blocks.txt`` have not been laid out with these
-constraints, so the summary fails on each of them. ``cabac_coef``,
-``ref_small`` and ``ref_tag_small`` had been started when this section was
-written.
+``ref_small`` stopped in pin placement at 45 % on revision ``9663903``
+(section 5.3) and was started again at 28 %. The other 82 blocks of
+``syn/blocks.txt`` have not been laid out with these constraints, so the
+summary fails on each of them. ``ref_small`` (28 %) and ``ref_tag_small`` had
+been started when this section was written. The figures of ``cabac_coef``
+were read with the summary of this revision, which finds its RTL and flow
+files unchanged since ``9663903``.
 
 The three lane blocks of ``ids_itq`` (``itq_lane_large``, ``itq_lane_small``
 and ``itq_idct8_1d``) passed on revision ``031fc9c`` with the port delays

@@ -511,6 +511,7 @@ Block                   Build  Revision  Cells   WC setup  WC hold  BC setup  BC
 ``cabac_init``          both   9663903   9,763   +1,582.3  +27.3    +2,232.4  +4.5     +36    0     0    pass
 ``ent_mux``             both   9663903   11,352  +504.8    +50.0    +1,083.2  +50.0    --     0     0    pass
 ``cabac_coef``          both   9663903   14,576  +1,179.6  +22.7    +1,655.7  +5.5     +39    0     0    pass
+``ref_tag_small``       small  9663903   12,607  +547.1    +37.9    +1,180.7  +4.3     +23    0     2    fail
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
 
 The CABAC bit window loop, from the engine's result register
@@ -548,10 +549,12 @@ two hours (``cabac_loop_large``) on a machine that other jobs kept at a load
 of about 12 to 22.
 
 ``ref_small`` stopped in pin placement at 45 % on revision ``9663903``
-(section 5.3) and was started again at 28 %. The other 82 blocks of
+(section 5.3) and was started again at 28 %. ``ref_tag_small`` met timing at
+both corners but ended detailed routing with two DRC violations, its first
+attempt. The other 81 blocks of
 ``syn/blocks.txt`` have not been laid out with these constraints, so the
-summary fails on each of them. ``ref_small`` (28 %) and ``ref_tag_small`` had
-been started when this section was written. The figures of ``cabac_coef``
+summary fails on each of them. ``ref_small`` (28 %) and ``spill_path_small``
+had been started when this section was written. The figures of ``cabac_coef``
 were read with the summary of this revision, which finds its RTL and flow
 files unchanged since ``9663903``.
 

@@ -1476,6 +1476,8 @@ Each line gives the reason.
        bit window loop, +131.5 ps on the loop and +107.4 ps worst setup at
        the slow corner), ``ref_tag_bank_small``, ``cabac_init``, ``ent_mux``
        and ``cabac_coef`` passed on revision ``9663903`` (section 5.4).
+       ``ref_tag_small`` met timing but ended with two router DRC
+       violations on its first attempt.
        ``ref_small`` stopped in pin placement at the default utilization and
        is laid out again at 28 %. The other blocks were not laid out with
        these constraints, so none of them has had two attempts.

@@ -105,7 +105,7 @@ measured alone.
 | Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,092,968 cells, 142,666 flops, 160 macros | `make synth` |
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +190.5 ps, worst path the CABAC engine to bit window loop; 1,219,542 cells, 146,273 flops, 182 macros | `make synth` |
 | Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; units whose RTL did not change were run on an earlier revision with the same RTL | `make synth` |
-| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 5 of 88 run, all 5 pass (table in section Layout) | `make pnr` |
+| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 6 of 88 run: 5 pass, `ref_tag_small` ends with 2 router DRC violations (table in section Layout) | `make pnr` |
 | Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | pass, 23,151 cycles, the RTL's count; netlists of the RTL of revision `9663903`, before the `ids_cmd` and `ids_dbf` changes of this revision | `make gls` |
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
@@ -223,7 +223,7 @@ and neither corner has negative setup or hold slack.
 | `ref_tag_bank_large` | large | SMALL=0 | -- | not run | -- |
 | `ref_tag_bank_small` | small | SMALL=1 | 4,110 | pass | `9663903` |
 | `ref_tag_large` | large | SMALL=0 | -- | not run | -- |
-| `ref_tag_small` | small | SMALL=1 | -- | not run | -- |
+| `ref_tag_small` | small | SMALL=1 | 12,607 | fail, 2 router DRC violations | `9663903` |
 
 ## Repository
 

@@ -633,7 +633,6 @@ blocks at once beside other work. ``ref_tag_small``, which had failed twice
 with the earlier setting, passes at 40 %.
 ``spill_path_small`` holds the path from the read response of ``ids_axi_rd``
 to the write enables of the deblocking line store macros of the small build.
-NDRMORE
 
 The other blocks of ``syn/blocks.txt`` have not been laid out with these
 constraints, so the summary fails on each of them. The figures of

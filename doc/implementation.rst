@@ -397,29 +397,53 @@ holds logic is in one block of each build that changes it.
      - ``ent_mux`` (whole)
    * - ``ids_mbp``
      - ``mbp`` (own logic, ``u_slice``, ``u_ctl``, ``u_colw``, FIFO),
-       ``mbp_colr``, ``mbp_nbctx``, ``mbp_mvp`` (own logic, ``u_intra``),
-       ``mbp_nbr``
-     - ``mbp_out``, ``mbp_direct``, ``mbp_mvpred``
+       ``mbp_colr``, ``mbp_nbctx``, ``mbp_nbr``
+     - ``mbp_mvp`` (own logic, ``u_intra``), ``mbp_out``, ``mbp_direct``,
+       ``mbp_mvpred``
    * - ``ids_itq``
-     - ``itq`` (own logic, FIFOs), ``itq_seq``, ``itq_scale`` (own logic),
-       ``itq_idct8`` (own logic), ``itq_lane``
-     - ``itq_buf``, ``itq_idct4``, ``itq_idct8_1d``
+     - ``itq_seq``, ``itq_scale`` (own logic), ``itq_idct8`` (own logic),
+       ``itq_lane``
+     - ``itq`` (own logic, FIFOs), ``itq_buf``, ``itq_idct4``,
+       ``itq_idct8_1d``
    * - ``ids_ref``
      - ``ref`` (own logic, ``u_win``, ``u_miss``), ``ref_tag``, ``ref_data``
      - --
    * - ``ids_mci``
-     - ``mci`` (own logic), ``mci_seq``, ``mci_filt`` (own logic),
-       ``mci_wp``
-     - ``mci_wgt``, ``mci_rows``, ``mci_filt_lane``, ``mci_buf``
+     - ``mci_seq``, ``mci_filt`` (own logic), ``mci_wp``
+     - ``mci`` (own logic), ``mci_wgt``, ``mci_rows``, ``mci_filt_lane``,
+       ``mci_buf``
    * - ``ids_ipr``
      - ``ipr`` (own logic, ``u_setup``, ``u_gather``, line store, FIFOs)
      - ``ipr_nxn``, ``ipr_mbpred``
    * - ``ids_dbf``
-     - ``dbf`` (own logic), ``dbf_store``, ``dbf_edge``
-     - ``dbf_buf``, ``dbf_emit``
+     - ``dbf_store``, ``dbf_edge``
+     - ``dbf`` (own logic), ``dbf_buf``, ``dbf_emit``
    * - ``ids_axi``
      - ``axi`` (own logic, ``u_rd``, ``u_wb``), ``axi_spill``
      - ``axi_wr``
+
+The own logic of a unit is shared by both builds when ``SMALL`` reaches only
+the children that its block removes. In ``ids_mci`` it sets the lane count of
+the nets from ``u_filt`` to ``u_wp``, which the elaboration drops with both
+children, and in ``ids_dbf`` the line segments of ``u_edge``. ``ids_itq`` and
+``ids_mbp_mvp`` only pass it on to their removed children. The four blocks
+were elaborated and synthesized in each build on revision ``8103cf3``, which
+lists them once for each build (``make build/pnr/<block>/status
+PNR_TARGET=1_synth PNR_CORES=1``). The elaborated sources were compared
+without comments, and the netlists as written by synthesis
+(``1_2_yosys.v``), with the module name of ``mbp_mvp`` set aside because it
+is the block name. The results are listed below. Where the lines are the same
+in another order, only continuous assignments of a net to another net or to a
+constant are ordered differently, which does not change the design.
+
+===============  ======  ======  =========================  ==========
+Block            Cells   Pins    Elaborated source          Netlist
+===============  ======  ======  =========================  ==========
+``mci``          154     309     same lines, another order  identical
+``itq``          10,533  778     same lines, another order  identical
+``mbp_mvp``      35,541  8,165   identical                  identical
+``dbf``          23,868  10,523  same lines, another order  identical
+===============  ======  ======  =========================  ==========
 
 Two blocks hold the worst paths of the whole-design runs of section 4 from end
 to end. ``cabac_loop_large`` (``syn/ids_cabac_loop.sv``) holds ``ids_bsr``,
@@ -499,12 +523,14 @@ again at 40 %, which moves its placement.
 
 The blocks whose size or pins were not known were run as far as pin placement
 (``make build/pnr/<block>/status PNR_TARGET=3_2_place_iop``) on revision
-``2de2d6b``, whose RTL is that of this revision for every block below. The
-table gives the cells after synthesis, the I/O pins and the result of pin
-placement at the utilization used. ``mbp``, ``cabac`` and ``dbf`` failed pin
+``2de2d6b``, whose RTL is that of this revision for every block below but
+``mbp_large``, ``mbp_small`` and ``mbp_mvp``, whose concealment QP has changed
+since. The table gives the cells after synthesis, the I/O pins and the result
+of pin placement at the utilization used. The rows of ``mci``, ``itq``,
+``mbp_mvp`` and ``dbf`` are the large build's runs of that revision, where
+they were listed per build. ``mbp``, ``cabac`` and ``dbf`` failed pin
 placement at 45 % (PPL-0024) and passed at the utilization their lines now
-give, except ``dbf_small``, which has the netlist of ``dbf_large`` and was
-not run again. ``itq_idct8_large`` and ``itq_idct8_small`` hold about 50,000
+give. ``itq_idct8_large`` and ``itq_idct8_small`` hold about 50,000
 cells with their lanes removed, mostly the flip-flops and multiplexers of the
 double-buffered collect and transpose arrays, so they exceed the block size
 and need those arrays moved into child modules before they can be laid out.
@@ -516,24 +542,20 @@ Block                 Cells   Pins    Utilization   Pin placement
 ====================  ======  ======  ============  ==========================
 ``mci_filt_large``    15,680  7,378   6 %           ok
 ``mci_filt_small``    10,080  4,162   12 %          ok
-``mci_large``         154     309     45 %          ok
-``mci_small``         154     309     45 %          ok
+``mci``               154     309     45 %          ok
 ``ref_large``         15,332  4,809   28 %          ok
 ``ref_tag_large``     11,726  4,245   45 %          ok, 94 % of the slots
 ``mbp_large``         39,132  13,527  15 %          ok (failed at 45 %)
 ``mbp_small``         39,454  13,527  15 %          ok (failed at 45 %)
-``mbp_mvp_large``     35,626  8,164   45 %          ok, 95 % of the slots
-``mbp_mvp_small``     35,626  8,164   45 %          ok, 95 % of the slots
-``itq_large``         10,533  778     45 %          ok
-``itq_small``         10,533  778     45 %          ok
+``mbp_mvp``           35,626  8,164   45 %          ok, 95 % of the slots
+``itq``               10,533  778     45 %          ok
 ``itq_scale_large``   29,606  3,237   45 %          ok
 ``itq_scale_small``   29,592  2,773   45 %          ok
 ``itq_idct8_large``   50,178  1,488   45 %          ok, above the block size
 ``itq_idct8_small``   50,889  968     45 %          ok, above the block size
 ``cabac_large``       5,981   4,034   18 %          ok (failed at 45 %)
 ``cabac_small``       4,822   4,034   14 %          ok (failed at 45 %)
-``dbf_large``         23,868  10,523  17 %          ok (failed at 45 %)
-``dbf_small``         23,868  10,523  45 %          failed, not run at 17 %
+``dbf``               23,868  10,523  17 %          ok (failed at 45 %)
 ``ipr_large``         41,560  1,988   45 %          ok, above the block size
 ====================  ======  ======  ============  ==========================
 

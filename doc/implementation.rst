@@ -524,11 +524,12 @@ again at 40 %, which moves its placement.
 The blocks whose size or pins were not known were run as far as pin placement
 (``make build/pnr/<block>/status PNR_TARGET=3_2_place_iop``) on revision
 ``2de2d6b``, whose RTL is that of this revision for every block below but
-``mbp_large``, ``mbp_small`` and ``mbp_mvp``, whose concealment QP has changed
-since. The table gives the cells after synthesis, the I/O pins and the result
-of pin placement at the utilization used. The rows of ``mci``, ``itq``,
-``mbp_mvp`` and ``dbf`` are the large build's runs of that revision, where
-they were listed per build. ``mbp``, ``cabac`` and ``dbf`` failed pin
+``mbp_large`` and ``mbp_small``, whose concealment QP has changed since.
+``mbp_mvp``, whose concealment QP has changed too, was run again on revision
+``7ea25d0``. The table gives the cells after synthesis, the I/O pins and the
+result of pin placement at the utilization used. The rows of ``mci``, ``itq``
+and ``dbf`` are the large build's runs, because revision ``2de2d6b`` lists
+them once for each build. ``mbp``, ``cabac`` and ``dbf`` failed pin
 placement at 45 % (PPL-0024) and passed at the utilization their lines now
 give. ``itq_idct8_large`` and ``itq_idct8_small`` hold about 50,000
 cells with their lanes removed, mostly the flip-flops and multiplexers of the
@@ -547,7 +548,7 @@ Block                 Cells   Pins    Utilization   Pin placement
 ``ref_tag_large``     11,726  4,245   45 %          ok, 94 % of the slots
 ``mbp_large``         39,132  13,527  15 %          ok (failed at 45 %)
 ``mbp_small``         39,454  13,527  15 %          ok (failed at 45 %)
-``mbp_mvp``           35,626  8,164   45 %          ok, 95 % of the slots
+``mbp_mvp``           35,541  8,165   45 %          ok, 95 % of the slots
 ``itq``               10,533  778     45 %          ok
 ``itq_scale_large``   29,606  3,237   45 %          ok
 ``itq_scale_small``   29,592  2,773   45 %          ok

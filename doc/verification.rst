@@ -76,7 +76,15 @@ The testbench splits the Annex B stream into NAL units and groups the slices
 of each picture. A picture starts at a slice whose first_mb_in_slice is zero.
 The byte stream given to the block holds the picture's slice NAL units in
 Annex B form, copied to a random byte offset so that STREAM_ADDR is not
-aligned. SPS and PPS are parsed when they arrive, the VUI as far as
+aligned. The zero bytes that follow a slice NAL unit are left out. With
+``--access-units`` the byte stream holds the picture's whole access unit
+instead, bounded as ITU-T H.264, clause 7.4.1.2.3, gives. It runs from the
+first SEI, SPS, PPS, access unit delimiter or NAL unit of types 14 to 18
+after the previous picture's last slice, or from the picture's first slice
+when there is none, to the start of the next access unit. The first picture
+starts at the first byte of the file and the last one ends at its last byte.
+Parameter sets, SEI, filler data, NAL units of ignored types and every zero
+byte between NAL units then reach the block unchanged. SPS and PPS are parsed when they arrive, the VUI as far as
 max_dec_frame_buffering. Scaling lists are resolved with the fall-back rules of
 ITU-T H.264, Table 7-2 (rule A when the SPS sends no matrix, rule B
 otherwise), mapped to raster order with the frame zig-zag scan, and written to
@@ -1260,6 +1268,47 @@ also runs every check of section 3.
        against ffmpeg
      - full
      - R1, F2
+   * - ``sg-nal-framing-cavlc``, ``sg-nal-framing-cabac`` and their
+       ``-small`` variants
+     - byte stream framing (Interface Specification, section 10.2). x264
+       streams of 96x64 and six pictures of three slices each, CAVLC IPP
+       with an IDR picture, SPS and PPS every third picture, and CABAC I P
+       B B P B. ``ids_streamgen frame`` rewrites the framing from a
+       ``.frame`` file in ``dv/tests/cases/streamgen`` and copies every NAL
+       unit payload unchanged. It adds one to 300 zero bytes after slices,
+       SPS and PPS, so that picture byte streams end in one, two, three and
+       300 zero bytes. It puts a zero_byte before every NAL unit of some
+       pictures and three-byte start codes wherever the standard allows them
+       in others. It inserts access unit delimiters, SPS and PPS repeated in
+       a non-IDR access unit, and user data SEI whose zero runs take
+       emulation prevention bytes. Between slices it inserts filler data and
+       NAL units of types 0, 21, 23, 24 and 31, and after one last slice 256
+       filler NAL units whose zero runs start 17 bytes apart. One run
+       therefore starts at every offset modulo 256, so runs cross 16-byte
+       beats and 256-byte bursts at every phase whatever STREAM_ADDR is.
+       SEI padding places the end of the first slice of four pictures at
+       chosen offsets modulo 16. The CABAC stream adds one to 40
+       cabac_zero_words, so that slices end in 0x000003, followed by none to
+       300 zero bytes. With ``--access-units``, against ffmpeg, status
+       record included. The streams-check cases also fail when the framed
+       stream decodes to other frames than its source
+     - full
+     - R1, R2, R6
+   * - ``sg-nal-ep-data``, ``sg-nal-ep-header`` and their ``-small``
+       variants
+     - emulation prevention bytes in slice NAL units. ``nal_ep_data`` holds
+       two x264 CAVLC IDR pictures of 128x64 over noise at QP 2, two slices
+       each, whose long level codes leave 0x000003 followed by 0x00, 0x01,
+       0x02 and 0x03 in slice data (4, 1, 2 and 1 of them).
+       ``nal_ep_header`` holds 16 CAVLC pictures of 64x64 with 16 references
+       under weighted prediction, where the zero weight flags of P pictures
+       with 13 or more active references take emulation prevention bytes in
+       five slice headers. ``ids_streamgen frame`` counts them by place, and
+       the cases fail when a count that their ``.frame`` file requires is
+       zero. Zero bytes after slices and mixed start codes as above. With
+       ``--access-units``, against ffmpeg, status record included
+     - full
+     - R1, R2
    * - ``sg-cabac-slice-drop``
      - the x264 CABAC source of the damaged streams with one change: the
        last slice of the second IDR picture starts at macroblock 20, inside

@@ -31,6 +31,9 @@ static void usage() {
       "  --queue N              descriptors queued, 1 to 4\n"
       "  --fifo-buffers         reuse the longest-free frame buffer first\n"
       "  --pictures N           decode only the first N pictures\n"
+      "  --access-units         a picture's byte stream holds its whole access unit\n"
+      "                         (parameter sets, SEI, filler, zero bytes), not its\n"
+      "                         slice NAL units alone\n"
       "  --reset-picture N      picture in which a reset scenario fires\n"
       "  --reset-cycles N       cycles into that picture\n"
       "  --reset-beats N        or after N frame write beats of it\n"
@@ -91,6 +94,7 @@ int main(int argc, char **argv) {
     else if (arg == "--queue") options.queue_depth = std::atoi(next().c_str());
     else if (arg == "--fifo-buffers") options.lifo_buffers = false;
     else if (arg == "--pictures") options.max_pictures = std::atoi(next().c_str());
+    else if (arg == "--access-units") options.access_units = true;
     else if (arg == "--reset-picture") options.reset_picture = std::atoi(next().c_str());
     else if (arg == "--reset-cycles") options.reset_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--reset-beats") options.reset_beats = std::strtoull(next().c_str(), nullptr, 0);

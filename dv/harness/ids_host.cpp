@@ -78,9 +78,16 @@ bool Host::load_stream() {
   }
   stream_.assign(std::istreambuf_iterator<char>(file), std::istreambuf_iterator<char>());
 
-  ParameterSets sets;
+  // Access unit bounds (clause 7.4.1.2.3): an SEI, SPS, PPS, access unit
+  // delimiter or type 14 to 18 after the last slice opens the next unit
+  ParameterSets       sets;
+  std::vector<size_t> unit_start, first_slice, last_slice;
+  size_t              opener = SIZE_MAX;
   for (const NalUnit &nal : split_nal_units(stream_)) {
     std::string error;
+    bool        opens = nal.type == NAL_SEI || nal.type == NAL_SPS || nal.type == NAL_PPS ||
+                 nal.type == NAL_AUD || (nal.type >= 14 && nal.type <= 18);
+    if (opens && opener == SIZE_MAX) opener = nal.start;
     if (nal.type == NAL_SPS) {
       error = parse_sps(nal, sets);
     } else if (nal.type == NAL_PPS) {
@@ -95,8 +102,13 @@ bool Host::load_stream() {
           picture.sps        = sets.sps[picture.pps.sps_id];
           picture.header_end = slice_header_bytes(stream_, nal, header.header_bits);
           pictures_.push_back(picture);
+          unit_start.push_back(pictures_.size() == 1 ? 0 : std::min(opener, nal.start));
+          first_slice.push_back(nal.start);
+          last_slice.push_back(nal.start);
         }
         CodedPicture &picture = pictures_.back();
+        last_slice.back()     = nal.start;
+        opener                = SIZE_MAX;
         picture.last_slice    = picture.bytes.size();
         picture.bytes.insert(picture.bytes.end(), stream_.begin() + nal.start,
                              stream_.begin() + nal.end);
@@ -113,6 +125,22 @@ bool Host::load_stream() {
   if (pictures_.empty()) {
     report_.fail("stream holds no picture");
     return false;
+  }
+
+  // Each picture takes its access unit's bytes unchanged, the last one up to
+  // the end of the file
+  if (options_.access_units) {
+    size_t slice_bytes = 0;
+    for (size_t p = 0; p < pictures_.size(); ++p) {
+      size_t        end     = p + 1 < pictures_.size() ? unit_start[p + 1] : stream_.size();
+      CodedPicture &picture = pictures_[p];
+      slice_bytes += picture.bytes.size();
+      picture.bytes.assign(stream_.begin() + unit_start[p], stream_.begin() + end);
+      picture.header_end += first_slice[p] - unit_start[p];
+      picture.last_slice = last_slice[p] - unit_start[p];
+    }
+    report_.info(format("access units: %zu stream bytes, %zu of them outside slice NAL units",
+                        stream_.size(), stream_.size() - slice_bytes));
   }
   if (options_.max_pictures > 0 && int(pictures_.size()) > options_.max_pictures)
     pictures_.resize(options_.max_pictures);

@@ -27,6 +27,7 @@ struct HostOptions {
   bool        lifo_buffers   = true;
   int         queue_depth    = 1;
   int         max_pictures   = -1;
+  bool        access_units   = false;  // every byte of each access unit, not its slices only
   int         reset_picture  = 1;
   uint64_t    reset_cycles   = 3000;
   uint64_t    reset_beats    = 40;
@@ -62,7 +63,7 @@ struct ModelStatus {
 
 // One coded picture of the stream
 struct CodedPicture {
-  std::vector<uint8_t>     bytes;  // slice NAL units, Annex B
+  std::vector<uint8_t>     bytes;  // slice NAL units, or the access unit, Annex B
   std::vector<SliceHeader> slices;
   size_t                   last_slice = 0;  // offset of the last slice NAL unit in bytes
   size_t                   header_end = 0;  // bytes up to the end of the first slice header

@@ -34,7 +34,9 @@ mkdir -p "$work"
 # blocks of their co-located P picture that use a duplicate of reference 0
 # with motion of at most one quarter sample. An edit cut:trunc or
 # cut:corrupt damages the bottom macroblock of a field pair (ids_streamgen
-# cut), whose position the model's trace gives.
+# cut), whose position the model's trace gives. An edit frame:NAME changes
+# the byte stream framing only (ids_streamgen frame, NAME.frame), keeping
+# every NAL unit's payload.
 B1="-bf 1 -refs 3 -x264-params weightp=0:b-pyramid=none:b-adapt=0:scenecut=0"
 B2="-bf 2 -refs 2 -x264-params weightp=0:b-adapt=0:scenecut=0"
 cases=(
@@ -99,6 +101,16 @@ F_MBAFF="testsrc2=size=160x96:rate=50,scroll=v=0.2:h=0.05,tinterlace=interleave_
 F_MBAFF_X264="-coder 0 -qp 26 -bf 0 -refs 2 -threads 1 -flags +ildct -x264-params interlaced=1:weightp=0:scenecut=0"
 cases+=("trunc_field_bottom|err|$F_MBAFF|4|$F_MBAFF_X264|cut:trunc|")
 cases+=("corrupt_field_bottom|err|$F_MBAFF|4|$F_MBAFF_X264|cut:corrupt|")
+
+# Byte stream framing: trailing zero bytes, three- and four-byte start codes,
+# filler and NAL units of ignored types between slices, zero runs at every
+# offset, cabac_zero_words, and emulation prevention bytes in slice headers
+# and slice data. The top-level rows hand each picture its whole access unit.
+N_FRAME="-threads 1 -bf 0"
+cases+=("nal_framing_cavlc|conf|testsrc2=size=96x64|6|$N_FRAME -coder 0 -qp 28 -g 3 -x264-params slices=3|frame:nal_framing|")
+cases+=("nal_framing_cabac|conf|testsrc=size=96x64|6|-threads 1 -coder 1 -qp 26 -bf 2 -g 6 -x264-params slices=3:b-adapt=0|frame:nal_framing_cabac|")
+cases+=("nal_ep_data|conf|testsrc2=size=128x64,noise=alls=60:allf=t|2|$N_FRAME -coder 0 -qp 2 -g 1 -x264-params slices=2|frame:nal_ep_data|")
+cases+=("nal_ep_header|conf|testsrc2=size=64x64|16|$N_FRAME -coder 0 -qp 28 -refs 16 -x264-params weightp=1|frame:nal_ep_header|")
 
 # Seeded damage of x264 streams (ids_streamgen damage): bit flips in slice
 # data, truncation, dropped and repeated slices, a wrong first_mb_in_slice and
@@ -266,6 +278,10 @@ run_case() {
       info=$("$sg" cut "${edit#cut:}" "$s.src.trace" "$s.src.264" "$s.264" 2> "$s.cut.log") ||
         { record_fail "cut: $(head -1 "$s.cut.log")"; return; }
       rm -f "$s.src.trace" "$s.src.yuv"
+    elif [[ "$edit" == frame:* ]]; then
+      "$sg" frame "$edits/${edit#frame:}.frame" "$s.src.264" "$s.264" > "$s.frame.log" 2>&1 ||
+        { record_fail "frame: $(tail -1 "$s.frame.log")"; return; }
+      note=$(cat "$s.frame.log")
     elif [ -z "$edit" ]; then
       cp "$s.src.264" "$s.264"
     else
@@ -279,6 +295,13 @@ run_case() {
   # conforming streams
   if [ "$kind" = conf ]; then
     reason=$(decode_conforming "$s" "$w" "$h") || { record_fail "$reason"; return; }
+    # A framing edit must leave every decoded frame as it was
+    if [[ "$edit" == frame:* ]]; then
+      ffmpeg -v error -cpuflags 0 -y -i "$s.src.264" -f rawvideo -pix_fmt yuv420p "$s.src.yuv" ||
+        { record_fail "ffmpeg failed on the source"; return; }
+      cmp -s "$s.src.yuv" "$s.ffmpeg.yuv" || { record_fail "framing changed the decoded frames"; return; }
+      rm -f "$s.src.yuv"
+    fi
     cp "$s.ffmpeg.yuv" "$s.expected.yuv"
     for check in $checks; do
       case $check in

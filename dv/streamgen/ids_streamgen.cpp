@@ -13,6 +13,7 @@
 #include "ids_sg_cavlc.h"
 #include "ids_sg_cut.h"
 #include "ids_sg_damage.h"
+#include "ids_sg_frame.h"
 #include "ids_sg_rewrite.h"
 #include "ids_sg_yuv.h"
 
@@ -25,6 +26,7 @@ void usage() {
             "usage: ids_streamgen rewrite EDITS IN.264 OUT.264\n"
             "       ids_streamgen synth [--seed N] CASE OUT.264 [KNOWN.yuv]\n"
             "       ids_streamgen damage SEED KINDS IN.264 OUT.264\n"
+            "       ids_streamgen frame RULES IN.264 OUT.264\n"
             "       ids_streamgen cut trunc|corrupt TRACE IN.264 OUT.264\n"
             "       ids_streamgen dump IN.264\n"
             "       ids_streamgen yuvdiff A.yuv B.yuv WIDTH HEIGHT\n"
@@ -221,6 +223,25 @@ int main(int argc, char **argv) {
             fprintf(stderr, "ids_streamgen: cannot write %s\n", argv[4]);
             return 1;
         }
+        return 0;
+    }
+
+    if (cmd == "frame" && argc == 5) {
+        std::vector<uint8_t> in, out;
+        std::string          info, error;
+        if (!read_file(argv[3], in)) {
+            fprintf(stderr, "ids_streamgen: cannot read %s\n", argv[3]);
+            return 1;
+        }
+        if (!frame_stream(argv[2], in, out, info, error)) {
+            fprintf(stderr, "ids_streamgen: %s\n", error.c_str());
+            return 1;
+        }
+        if (!write_file(argv[4], out)) {
+            fprintf(stderr, "ids_streamgen: cannot write %s\n", argv[4]);
+            return 1;
+        }
+        fputs(info.c_str(), stdout);
         return 0;
     }
 

@@ -1278,18 +1278,18 @@ also runs every check of section 3.
        unit payload unchanged. It adds one to 300 zero bytes after slices,
        SPS and PPS, so that picture byte streams end in one, two, three and
        300 zero bytes. It puts a zero_byte before every NAL unit of some
-       pictures and three-byte start codes wherever the standard allows them
-       in others. It inserts access unit delimiters, SPS and PPS repeated in
+       pictures and three-byte start codes before later slices and inserted
+       NAL units in others. It inserts access unit delimiters, SPS and PPS repeated in
        a non-IDR access unit, and user data SEI whose zero runs take
        emulation prevention bytes. Between slices it inserts filler data and
        NAL units of types 0, 21, 23, 24 and 31, and after one last slice 256
        filler NAL units whose zero runs start 17 bytes apart. One run
        therefore starts at every offset modulo 256, so runs cross 16-byte
        beats and 256-byte bursts at every phase whatever STREAM_ADDR is.
-       SEI padding places the end of the first slice of four pictures at
-       chosen offsets modulo 16. The CABAC stream adds one to 40
+       SEI padding places the end of the first slice of three or four
+       pictures at chosen offsets modulo 16. The CABAC stream adds one to 40
        cabac_zero_words, so that slices end in 0x000003, followed by none to
-       300 zero bytes. With ``--access-units``, against ffmpeg, status
+       64 zero bytes, by filler data or by the end of the stream. With ``--access-units``, against ffmpeg, status
        record included. The streams-check cases also fail when the framed
        stream decodes to other frames than its source
      - full
@@ -1306,7 +1306,10 @@ also runs every check of section 3.
        five slice headers. ``ids_streamgen frame`` counts them by place, and
        the cases fail when a count that their ``.frame`` file requires is
        zero. Zero bytes after slices and mixed start codes as above. With
-       ``--access-units``, against ffmpeg, status record included
+       ``--access-units``, against ffmpeg, status record included. A copy of
+       either stream with one such emulation prevention byte doubled, which
+       hands the block the 0x03 as data, fails on the large build with
+       ERROR in the status record and frames that differ from ffmpeg's
      - full
      - R1, R2
    * - ``sg-cabac-slice-drop``

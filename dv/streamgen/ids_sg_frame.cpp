@@ -31,8 +31,8 @@ namespace {
 //                                requires a zero_byte)
 //               trailing_zeros=N trailing_zero_8bits after the NAL unit
 //               after=TYPE:LEN,...  NAL units inserted after this one, of LEN
-//                                payload bytes before emulation prevention
-//                                (type 12 filler, others a mix of zero runs)
+//                                RBSP bytes (type 12 filler, others zero
+//                                runs that take emulation prevention bytes)
 //               grid=N           N filler NAL units after this one, whose
 //                                zero runs start 17 bytes apart, so that one
 //                                starts at every offset modulo 256 for N 256
@@ -41,8 +41,9 @@ namespace {
 //               sets=1           copies of the last SPS and PPS ahead of
 //                                the first slice
 //               sets_zeros=N     trailing zeros after each of those copies
-//               sei=LEN,...      user data SEI messages ahead of the first
-//                                slice, with zero runs in their payload
+//               sei=LEN,...      user data SEI messages of LEN payload bytes
+//                                (16 or more) ahead of the first slice, with
+//                                zero runs in their payload
 //               pad=R:M          a user data SEI ahead of the first slice,
 //                                sized so that the byte after that slice
 //                                lies at R modulo M (M at most 128) from the

@@ -667,15 +667,29 @@ results and writes one of two output buffers, which are read as four 4x4
 blocks. The 8x8 transform has no 4-point step. ``ids_itq_idct4`` transforms
 a whole 4x4 block per cycle in two registered passes.
 
-The lane instances of each build are listed below.
+Each of the six buffers of the 8x8 transform is a module of its own, with its
+write and read selection, and ``ids_itq_idct8`` keeps the pass control and
+picks the read data of the buffer in use. The buffers are held in flip-flops
+and read without a register. A collect buffer is written in scan order and
+read in raster order, so no bank layout serves both, and each buffer is
+1,024 bits or less, below the size at which the RAM wrapper uses a macro.
+The wrapper's registered read would also add a cycle to each pass.
 
-======================  =====  =====  ========================================
-Module                  Large  Small  Function
-======================  =====  =====  ========================================
-``ids_itq_scale_lane``  16     4      scaling of one position per beat
-``ids_itq_idct8_1d``    4      2      one row or column per cycle, in either
-                                      pass
-======================  =====  =====  ========================================
+The modules instantiated more than once are listed below.
+
+==========================  =====  =====  ====================================
+Module                      Large  Small  Function
+==========================  =====  =====  ====================================
+``ids_itq_scale_lane``      16     4      scaling of one position per beat
+``ids_itq_idct8_1d``        4      2      one row or column per cycle, in
+                                          either pass
+``ids_itq_idct8_coll``      2      2      collect buffer, 64 x 16 bits, read
+                                          one or two raster rows per cycle
+``ids_itq_idct8_rowbuf``    2      2      row pass results, 64 x 16 bits,
+                                          read one or two columns per cycle
+``ids_itq_idct8_outbuf``    2      2      rounded residuals, 64 x 11 bits,
+                                          read one 4x4 block per cycle
+==========================  =====  =====  ====================================
 
 5. Pipeline and budgets
 =======================

@@ -41,87 +41,59 @@ module ids_itq_idct8
   typedef coef_t [7:0] vec8_t;
 
   // ==========================================================================
-  // Collect buffers (scan order, or raster for I_PCM)
-  // ==========================================================================
-  coef_t [1:0][63:0] coll_q;
-  logic  [1:0]       coll_full_q;
-  logic  [1:0]       coll_field_q;
-  logic  [1:0]       coll_pcm_q;
-  logic              coll_wr_q;
-  logic              coll_rd_q;
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      if (!in_pcm) begin
-        for (int l = 0; l < 16; l++) coll_q[coll_wr_q][{l[3:0], in_row[1:0]}] <= in_coef[l];
-      end else if (in_chroma) begin
-        for (int c = 0; c < 8; c++) begin
-          coll_q[coll_wr_q][{in_row[1:0], 1'b0, c[2:0]}] <= in_coef[c];
-          coll_q[coll_wr_q][{in_row[1:0], 1'b1, c[2:0]}] <= in_coef[8+c];
-        end
-      end else begin
-        for (int c = 0; c < 8; c++) begin
-          coll_q[coll_wr_q][{in_row, c[2:0]}] <= in_coef[{in_half, c[2:0]}];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid && in_last) begin
-      coll_field_q[coll_wr_q] <= in_field;
-      coll_pcm_q[coll_wr_q]   <= in_pcm;
-    end
-  end
-
-  // ==========================================================================
   // Pass control
   // ==========================================================================
-  logic                               row_active_q;
-  logic  [CNT_W-1:0]                  row_cnt_q;
-  logic                               row_src_q;
-  logic                               row_dst_q;
-  logic                               row_pcm_q;
-  logic                               row_start;
-  logic                               row_end;
+  logic  [      1:0]                       coll_full_q;
+  logic  [      1:0]                       coll_pcm;
+  logic                                    coll_wr_q;
+  logic                                    coll_rd_q;
+  vec8_t [      1:0][UNITS-1:0]            coll_rows;
 
-  logic                               col_active_q;
-  logic  [CNT_W-1:0]                  col_cnt_q;
-  logic                               col_src_q;
-  logic                               col_dst_q;
-  logic                               col_pcm_q;
-  logic                               col_start;
-  logic                               col_end;
+  logic                                    row_active_q;
+  logic  [CNT_W-1:0]                       row_cnt_q;
+  logic                                    row_src_q;
+  logic                                    row_dst_q;
+  logic                                    row_pcm_q;
+  logic                                    row_start;
+  logic                                    row_end;
 
-  coef_t [      1:0][63:0]            rb_q;
-  logic  [      1:0]                  rb_busy_q;
-  logic  [      1:0]                  rb_ready_q;
-  logic  [      1:0]                  rb_pcm_q;
-  logic                               rb_wr_q;
-  logic                               rb_rd_q;
+  logic                                    col_active_q;
+  logic  [CNT_W-1:0]                       col_cnt_q;
+  logic                                    col_src_q;
+  logic                                    col_dst_q;
+  logic                                    col_pcm_q;
+  logic                                    col_start;
+  logic                                    col_end;
 
-  logic  [      1:0][63:0][OUT_W-1:0] ob_q;
-  logic  [      1:0]                  ob_busy_q;
-  logic  [      1:0]                  ob_ready_q;
-  logic                               ob_wr_q;
-  logic                               ob_rd_q;
-  logic  [      1:0]                  out_blk_q;
-  logic                               out_pop;
-  logic                               out_done;
+  vec8_t [      1:0][UNITS-1:0]            rb_cols;
+  logic  [      1:0]                       rb_busy_q;
+  logic  [      1:0]                       rb_ready_q;
+  logic  [      1:0]                       rb_pcm_q;
+  logic                                    rb_wr_q;
+  logic                                    rb_rd_q;
 
-  logic                               r1_valid_q;
-  logic                               r1_last_q;
-  logic  [CNT_W-1:0]                  r1_cnt_q;
-  logic                               r1_dst_q;
+  logic  [      1:0][     15:0][OUT_W-1:0] ob_res;
+  logic  [      1:0]                       ob_busy_q;
+  logic  [      1:0]                       ob_ready_q;
+  logic                                    ob_wr_q;
+  logic                                    ob_rd_q;
+  logic  [      1:0]                       out_blk_q;
+  logic                                    out_pop;
+  logic                                    out_done;
 
-  logic                               c1_valid_q;
-  logic                               c1_last_q;
-  logic  [CNT_W-1:0]                  c1_cnt_q;
-  logic                               c1_dst_q;
-  logic                               c1_pcm_q;
+  logic                                    r1_valid_q;
+  logic                                    r1_last_q;
+  logic  [CNT_W-1:0]                       r1_cnt_q;
+  logic                                    r1_dst_q;
 
-  logic                               rb_free;
-  logic                               ob_free;
+  logic                                    c1_valid_q;
+  logic                                    c1_last_q;
+  logic  [CNT_W-1:0]                       c1_cnt_q;
+  logic                                    c1_dst_q;
+  logic                                    c1_pcm_q;
+
+  logic                                    rb_free;
+  logic                                    ob_free;
 
   assign row_end   = row_active_q && (32'(row_cnt_q) == STEPS - 1);
   assign col_end   = col_active_q && (32'(col_cnt_q) == STEPS - 1);
@@ -207,8 +179,8 @@ module ids_itq_idct8
     if (row_start) begin
       row_src_q         <= coll_rd_q;
       row_dst_q         <= rb_wr_q;
-      row_pcm_q         <= coll_pcm_q[coll_rd_q];
-      rb_pcm_q[rb_wr_q] <= coll_pcm_q[coll_rd_q];
+      row_pcm_q         <= coll_pcm[coll_rd_q];
+      rb_pcm_q[rb_wr_q] <= coll_pcm[coll_rd_q];
     end
     if (col_start) begin
       col_src_q <= rb_rd_q;
@@ -218,9 +190,30 @@ module ids_itq_idct8
   end
 
   // ==========================================================================
+  // Collect buffers (scan order, or raster for I_PCM)
+  // ==========================================================================
+  for (genvar b = 0; b < 2; b++) begin : g_coll
+    ids_itq_idct8_coll #(
+        .SMALL(SMALL)
+    ) u_coll (
+        .clk      (clk),
+        .wr_en    (in_valid && (coll_wr_q == 1'(b))),
+        .in_pcm   (in_pcm),
+        .in_chroma(in_chroma),
+        .in_row   (in_row),
+        .in_half  (in_half),
+        .in_last  (in_last),
+        .in_field (in_field),
+        .in_coef  (in_coef),
+        .rd_step  (row_cnt_q),
+        .rd_rows  (coll_rows[b]),
+        .pcm      (coll_pcm[b])
+    );
+  end
+
+  // ==========================================================================
   // Row pass: e in the first stage, f and g in the second
   // ==========================================================================
-  coef_t [     63:0] raster;
   vec8_t [UNITS-1:0] row_in;
   vec8_t [UNITS-1:0] row_g;
   logic  [UNITS-1:0] row_unit_over;
@@ -228,16 +221,7 @@ module ids_itq_idct8
   logic              row_over;
   logic              row2_over;
 
-  always_comb begin
-    for (int p = 0; p < 64; p++) begin
-      if (coll_pcm_q[row_src_q]) raster[p] = coll_q[row_src_q][p];
-      else if (coll_field_q[row_src_q]) raster[p] = coll_q[row_src_q][unscan8(1'b1, 6'(p))];
-      else raster[p] = coll_q[row_src_q][unscan8(1'b0, 6'(p))];
-    end
-    for (int u = 0; u < UNITS; u++) begin
-      for (int c = 0; c < 8; c++) row_in[u][c] = raster[(32'(row_cnt_q)*UNITS+u)*8+c];
-    end
-  end
+  assign row_in = coll_rows[row_src_q];
 
   for (genvar u = 0; u < UNITS; u++) begin : g_row
     ids_itq_idct8_1d u_row (
@@ -267,14 +251,17 @@ module ids_itq_idct8
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (r1_valid_q) begin
-      for (int u = 0; u < UNITS; u++) begin
-        for (int c = 0; c < 8; c++) begin
-          rb_q[r1_dst_q][(32'(r1_cnt_q)*UNITS+u)*8+c] <= row_g[u][c];
-        end
-      end
-    end
+  for (genvar b = 0; b < 2; b++) begin : g_rowbuf
+    ids_itq_idct8_rowbuf #(
+        .SMALL(SMALL)
+    ) u_rowbuf (
+        .clk    (clk),
+        .wr_step(r1_cnt_q),
+        .wr_en  (r1_valid_q && (r1_dst_q == 1'(b))),
+        .wr_rows(row_g),
+        .rd_step(col_cnt_q),
+        .rd_cols(rb_cols[b])
+    );
   end
 
   // ==========================================================================
@@ -288,11 +275,7 @@ module ids_itq_idct8
   logic                              col2_over;
   logic  [UNITS-1:0][7:0][OUT_W-1:0] col_res;
 
-  always_comb begin
-    for (int u = 0; u < UNITS; u++) begin
-      for (int i = 0; i < 8; i++) col_in[u][i] = rb_q[col_src_q][i*8+32'(col_cnt_q)*UNITS+u];
-    end
-  end
+  assign col_in = rb_cols[col_src_q];
 
   for (genvar u = 0; u < UNITS; u++) begin : g_col
     ids_itq_idct8_1d u_col (
@@ -332,14 +315,17 @@ module ids_itq_idct8
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (c1_valid_q) begin
-      for (int u = 0; u < UNITS; u++) begin
-        for (int i = 0; i < 8; i++) begin
-          ob_q[c1_dst_q][i*8+32'(c1_cnt_q)*UNITS+u] <= col_res[u][i];
-        end
-      end
-    end
+  for (genvar b = 0; b < 2; b++) begin : g_outbuf
+    ids_itq_idct8_outbuf #(
+        .SMALL(SMALL)
+    ) u_outbuf (
+        .clk    (clk),
+        .wr_step(c1_cnt_q),
+        .wr_en  (c1_valid_q && (c1_dst_q == 1'(b))),
+        .wr_cols(col_res),
+        .rd_blk (out_blk_q),
+        .rd_res (ob_res[b])
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -353,15 +339,7 @@ module ids_itq_idct8
   // Output blocks: top left, top right, bottom left, bottom right
   // ==========================================================================
   assign out_valid = ob_ready_q[ob_rd_q];
-
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < 4; j++) begin
-        out_res[i*4+j] = ob_q[ob_rd_q][(4*32'(out_blk_q[1])+i)*8+4*32'(out_blk_q[0])+j];
-      end
-    end
-  end
-
+  assign out_res   = ob_res[ob_rd_q];
   assign out_coded = (out_res != '0);
 
 endmodule

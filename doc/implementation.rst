@@ -402,7 +402,8 @@ holds logic is in one block of each build that changes it.
      - ``mbp_out``, ``mbp_direct``, ``mbp_mvpred``
    * - ``ids_itq``
      - ``itq`` (own logic, FIFOs), ``itq_seq``, ``itq_scale`` (own logic),
-       ``itq_idct8`` (own logic), ``itq_lane``
+       ``itq_idct8`` (own logic), ``itq_lane``, ``itq_coll``,
+       ``itq_rowbuf``, ``itq_outbuf``
      - ``itq_buf``, ``itq_idct4``, ``itq_idct8_1d``
    * - ``ids_ref``
      - ``ref`` (own logic, ``u_win``, ``u_miss``), ``ref_tag``, ``ref_data``
@@ -440,7 +441,10 @@ A module that its parent instantiates once per lane is laid out once, in a
 block of its own whose top is one instance (``mci_filt_lane``,
 ``mci_wp_lane``, ``ref_tag_bank_large`` and ``ref_tag_bank_small``) or the
 module itself (``itq_lane_large``, ``itq_lane_small`` and ``itq_idct8_1d``),
-and its parent's block is laid out with the lanes removed. The removed lanes'
+and its parent's block is laid out with the lanes removed. The two collect,
+row and output buffers of ``ids_itq_idct8`` are laid out in the same way, one
+block per module and build (``itq_coll``, ``itq_rowbuf`` and
+``itq_outbuf``). The removed lanes'
 connections become pins of the parent block, about 7,400 for
 ``mci_filt_large`` and 4,200 for ``mci_filt_small``, so these two blocks are
 laid out at 6 % and 12 %, figures scaled from ``spill_path_small`` by pins and

@@ -472,8 +472,11 @@ Module                      Before, large       After, large        Instances
 ``ids_ref_tag_bank``        --                  3,409 / 1,223       8, 8
 ``ids_itq_scale``           60,859 / --         21,975 / 22,342     1, 1
 ``ids_itq_scale_lane``      --                  2,199 / 3,879       16, 4
-``ids_itq_idct8``           43,743 / --         22,013 / 22,247     1, 1
+``ids_itq_idct8``           43,743 / --         1,624 / 1,080       1, 1
 ``ids_itq_idct8_1d``        --                  5,539 / 5,539       4, 2
+``ids_itq_idct8_coll``      --                  8,074 / 8,202       2, 2
+``ids_itq_idct8_rowbuf``    --                  1,866 / 2,071       2, 2
+``ids_itq_idct8_outbuf``    --                  1,286 / 1,343       2, 2
 ==========================  ==================  ==================  =========
 
 The sixteen sample banks of ``ids_dbf_buf`` are 1R1W wrappers of one
@@ -487,7 +490,10 @@ the small build's ``ids_mci_wp`` 25,155, and the large build's ``ids_mci_wp``
 ``ids_cabac_ctx`` (38,186 ASAP7 cells) and the own logic of ``ids_mbp_mvp``
 (29,184 gates) are the blocks nearest the limit. The before figures of
 ``ids_mci_filt`` and ``ids_mci_buf`` were measured again for this table and
-differ slightly from earlier runs (82,485 and 49,247).
+differ slightly from earlier runs (82,485 and 49,247). The after figures of
+the ``ids_itq_idct8`` modules were measured on revision ``b585b14``, once its
+collect, row and output buffers had become modules of their own. Before that
+its own logic held the buffers, at 22,013 and 22,247 gates.
 
 The configuration sizes the die for 45 % utilization by standard cells. A
 block whose pins or macros need more room has its own utilization in the list.
@@ -499,7 +505,9 @@ its removed tag and data stages, and stopped in pin placement at 45 %
 ``ref_small`` and ``ref_large`` are therefore laid out at 28 %.
 ``ref_tag_small`` ended its first run at 45 % with two spacing violations
 beside the clock net on M5 after the router's last iteration, and is laid out
-again at 40 %, which moves its placement.
+again at 40 %, which moves its placement. ``itq_idct8_large`` and
+``itq_idct8_small`` have few cells and many pins once their buffers and
+8-point transforms are removed, and are laid out at 16 % and 20 %.
 
 The blocks whose size or pins were not known were run as far as pin placement
 (``make build/pnr/<block>/status PNR_TARGET=3_2_place_iop``) on revision
@@ -508,12 +516,27 @@ table gives the cells after synthesis, the I/O pins and the result of pin
 placement at the utilization used. ``mbp``, ``cabac`` and ``dbf`` failed pin
 placement at 45 % (PPL-0024) and passed at the utilization their lines now
 give, except ``dbf_small``, which has the netlist of ``dbf_large`` and was
-not run again. ``itq_idct8_large`` and ``itq_idct8_small`` hold about 50,000
-cells with their lanes removed, mostly the flip-flops and multiplexers of the
-double-buffered collect and transpose arrays, so they exceed the block size
-and need those arrays moved into child modules before they can be laid out.
-``ipr_large`` is 4 % above the block size. ``ipr_small`` and the blocks not
-listed were not run.
+not run again. ``ipr_large`` is 4 % above the block size. ``ipr_small`` and
+the blocks not listed were not run.
+
+On that revision ``itq_idct8_large`` and ``itq_idct8_small`` held 50,178 and
+50,889 cells with their lanes removed, mostly the flip-flops and multiplexers
+of the double-buffered collect and transpose arrays. These buffers are now
+modules of their own (``ids_itq_idct8_coll``, ``ids_itq_idct8_rowbuf`` and
+``ids_itq_idct8_outbuf``, two instances of each), and the itq rows from
+``itq_idct8_large`` to ``itq_outbuf_small`` were run on revision ``b585b14``
+(``itq_idct8_small`` on ``87672b9``, whose RTL is the same). The logic of the
+other itq blocks is unchanged, but their source list now holds the new files,
+so their rows count as runs of older RTL. The collect buffer is the largest
+of the new blocks, at 15,952 cells in the large build. The transform block
+keeps the pass control, the selection between the two buffers of each pair
+and the rounding. Its pins are mostly the read data of the removed buffers
+and the connections of the removed 8-point transforms, so
+``itq_idct8_large`` failed pin placement at 45 % (PPL-0024, 3,493 pins for
+2,300 positions) and at 20 % (3,428 positions) and is laid out at 16 %.
+``itq_idct8_small`` was run at 20 % only. The transform block and its six
+buffer blocks hold 58,662 cells in the large build, 8,484 more than the
+undivided block, and 49,860 in the small build, 1,029 fewer.
 
 ====================  ======  ======  ============  ==========================
 Block                 Cells   Pins    Utilization   Pin placement
@@ -532,8 +555,14 @@ Block                 Cells   Pins    Utilization   Pin placement
 ``itq_small``         10,533  778     45 %          ok
 ``itq_scale_large``   29,606  3,237   45 %          ok
 ``itq_scale_small``   29,592  2,773   45 %          ok
-``itq_idct8_large``   50,178  1,488   45 %          ok, above the block size
-``itq_idct8_small``   50,889  968     45 %          ok, above the block size
+``itq_idct8_large``   3,808   3,493   16 %          ok, 91 % of the slots
+``itq_idct8_small``   2,298   1,653   20 %          ok, 61 % of the slots
+``itq_coll_large``    15,952  525     45 %          ok
+``itq_coll_small``    14,010  398     45 %          ok
+``itq_rowbuf_large``  6,851   518     45 %          ok
+``itq_rowbuf_small``  6,031   264     45 %          ok
+``itq_outbuf_large``  4,624   358     45 %          ok
+``itq_outbuf_small``  3,740   271     45 %          ok
 ``cabac_large``       5,981   4,034   18 %          ok (failed at 45 %)
 ``cabac_small``       4,822   4,034   14 %          ok (failed at 45 %)
 ``dbf_large``         23,868  10,523  17 %          ok (failed at 45 %)

@@ -1326,9 +1326,12 @@ The entropy decoders detect truncated slice data, illegal syntax (values out of
 range, invalid codes, ref_idx beyond the active list), a macroblock count past
 the picture, a CABAC read past the RBSP stop bit and a CABAC end_of_slice_flag
 before the byte of the stop bit. cabac_zero_words and trailing zero bytes after
-the stop bit are legal and ignored. In each error case the slice is closed and
-flagged, and ``ids_mbp`` conceals its remaining macroblocks up to the next
-slice's first macroblock or the end of the picture. Macroblocks that no slice
+the stop bit are legal and ignored. The start code scan ends a NAL unit at the
+next 0x000000 as well as at 0x000001 and drops the bytes up to the next start
+code prefix, so slice data cut by a run of zero bytes ends there. In each
+error case the slice is closed and flagged, and ``ids_mbp`` conceals its
+remaining macroblocks up to the next slice's first macroblock or the end of
+the picture. Macroblocks that no slice
 covered are concealed the same way. A slice whose first macroblock lies below
 the decoding position is dropped and flagged. The position is the first
 macroblock of the last slice taken or the macroblock after the last one decoded,

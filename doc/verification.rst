@@ -1725,7 +1725,10 @@ Each line gives the reason.
        concealment QP rules of the Interface Specification, section 10.2,
        the frames, the classes other than AXI, CONCEALED and SLICE_COUNT
        equalled the model's in ``stream-err-zero-p`` at seeds 2 to 5. The
-       other 12 runs differ in the end of a NAL unit, as the item below gives.
+       other 12 runs differed in the end of a NAL unit, because the block
+       then read on through a run of zero bytes inside slice data. The block
+       now ends a NAL unit at 0x000000 as well, and the probe has not been
+       repeated since.
    * - Concealment QP
      - The Interface Specification, section 10.2, gives a concealed
        macroblock the QPY of the last macroblock decoded in its slice, or
@@ -1743,25 +1746,6 @@ Each line gives the reason.
        ``dmg-mbaff-cabac-split``, ``dmg-wide-cavlc-4`` and
        ``dmg-wide-cavlc-4-large`` pass, and so do the ``stream-err-zero*``
        rows.
-   * - NAL units cut by a zero run
-     - A NAL unit ends at the next 0x000000 or 0x000001 (Interface
-       Specification, section 10.2, and ITU-T H.264, Annex B.2), and the
-       reference model's start code scan follows this. The block reads on
-       through a zero run inside slice data. In ``sg-nal-zero-run``, picture
-       1 (CAVLC P, 128x96), three zero bytes replace part of the residual
-       data of macroblock 21. The model flags TRUNC and the block SYNTAX, on
-       both builds, with equal frames and CONCEALED. In ``stream-err-zero``
-       and ``stream-err-zero-small`` (CABAC, picture 0 takes the zeroed
-       bursts) at seeds 1 to 5 the block's frames, classes and counts equal
-       those of a model that reads the zeros as slice data, and differ from
-       the rule. At seed 3, for example, the model flags TRUNC in macroblock
-       0 and conceals 26 macroblocks, while the block takes one slice,
-       conceals none and flags MB_COUNT and SLICE_DROP. In
-       ``stream-err-zero-p`` at seeds 2 and 4 the block flags TRUNC like the
-       model, which fits a CAVLC parser that classes a long run of zero bits
-       as truncation rather than a NAL unit that ends at the zeros. The
-       ``stream-err-zero*`` rows do not compare the damaged picture, so only
-       ``sg-nal-zero-run`` and ``sg-nal-zero-run-small`` fail.
    * - Spill error responses
      - An AXI error on a spill burst is flagged and counted like any other
        and the burst counts as done, so the picture completes.

@@ -22,6 +22,8 @@ module ids_bsr_nal
   // is held too. Both are released only when a later non-zero byte arrives, so
   // the byte that carries the stop bit is known when it leaves, and trailing
   // zero bytes and cabac_zero_words are dropped at the end of the NAL unit.
+  // A NAL unit ends at three zero bytes as well as at a start code prefix
+  // (Annex B.2), and bytes from there up to the next prefix are dropped.
 
   logic  [ 1:0] zero_run_q;
   logic         in_nal_q;
@@ -37,6 +39,7 @@ module ids_bsr_nal
   logic         consume;
   logic         is_start_code;
   logic         is_escape;
+  logic         is_unit_end;
   logic         fifo_rst_n;
   // Occupancy is not needed, the ready output covers it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -46,6 +49,7 @@ module ids_bsr_nal
 
   assign is_start_code = (in_data == 8'h01) && (zero_run_q >= 2'd2);
   assign is_escape = in_nal_q && !expect_hdr_q && (in_data == 8'h03) && (zero_run_q >= 2'd2);
+  assign is_unit_end = in_nal_q && !expect_hdr_q && (in_data == 8'h00) && (zero_run_q >= 2'd2);
   assign zero_run_next = (in_data != 8'h00) ? 2'd0 : (zero_run_q == 2'd3) ? 2'd3 : zero_run_q + 2'd1;
 
   // ==========================================================================
@@ -59,7 +63,7 @@ module ids_bsr_nal
     if (eos_sent_q) begin
       consume = 1'b0;
     end else if (in_valid) begin
-      if (is_start_code) begin
+      if (is_start_code || is_unit_end) begin
         if (in_nal_q && hold_valid_q) begin
           push      = 1'b1;
           push_item = '{kind: ITEM_BYTE, data: hold_data_q, last: 1'b1};
@@ -115,6 +119,9 @@ module ids_bsr_nal
         if (is_start_code) begin
           in_nal_q     <= 1'b1;
           expect_hdr_q <= 1'b1;
+          pend_zeros_q <= '0;
+        end else if (is_unit_end) begin
+          in_nal_q     <= 1'b0;
           pend_zeros_q <= '0;
         end else if (in_nal_q && expect_hdr_q) begin
           expect_hdr_q <= 1'b0;

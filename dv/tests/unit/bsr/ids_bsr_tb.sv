@@ -62,7 +62,11 @@ module ids_bsr_tb
     input  logic                          mbp_release,
     input  logic                          mbp_release_bank,
     input  logic                          mci_release,
-    input  logic                          mci_release_bank
+    input  logic                          mci_release_bank,
+
+    // Byte stream into the NAL scanner, for coverage only
+    output logic scan_valid,
+    output logic scan_take
 );
 
   ids_pic_if pic ();
@@ -130,6 +134,9 @@ module ids_bsr_tb
   assign slice.mbp_release_bank = mbp_release_bank;
   assign slice.mci_release      = mci_release;
   assign slice.mci_release_bank = mci_release_bank;
+
+  assign scan_valid             = u_bsr.byte_valid;
+  assign scan_take              = u_bsr.byte_valid && u_bsr.byte_ready;
 
   ids_bsr #(
       .SMALL(1'b0)

@@ -33,6 +33,7 @@ struct Coverage {
     int missing = 0, no_ref = 0, swap = 0, long_term = 0, poc_type[3] = {0, 0, 0}, mbaff = 0;
     int escapes = 0, zero_words = 0, truncated = 0, skipped_nals = 0, errors[10] = {};
     int early_done = 0, late_done = 0, table_reads = 0, axi_errors = 0;
+    int zero_runs = 0, run_stalls = 0;
 };
 static Coverage cov;
 static int      cov_header_cuts = 0;
@@ -152,6 +153,9 @@ struct Picture {
     Desc                 desc;
     std::vector<Slot>    dpb;
     bool                 axi_errors = false;
+    int64_t              stream_addr = -1;  // drawn at random when negative
+    uint64_t             min_latency = 0;
+    std::vector<size_t>  zero_runs;  // stream positions of runs that end a NAL unit
 };
 
 // Builds the expected behaviour from the independent parse
@@ -354,6 +358,7 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
     load(t->params_bits, pp);
 
     uint64_t stream_addr = 0x12340000ull + uint64_t(rnd(64)) * 0x1000 + 0x1000 - rnd(96);
+    if (pic.stream_addr >= 0) stream_addr = uint64_t(pic.stream_addr);
     Packer   dp(DESC_W);
     dp.put(40, stream_addr);
     dp.put(32, pic.stream_len);
@@ -408,6 +413,8 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
     bool     done     = false;
     bool     axi_inj  = false;
     int      lat_max  = 1 + int(rnd(4)) * 40;
+    size_t   scan_pos = 0;
+    std::vector<bool> run_stalled(pic.zero_runs.size(), false);
 
     t->pic_start = 1;
     t->bits_advance = 0;
@@ -556,7 +563,7 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
                 CHECK(tag < 4 && a >= lo && a + uint64_t(beats) * 16 <= hi,
                       "%s: stream read %" PRIx64 "+%d outside %" PRIx64 "..%" PRIx64, label, a, beats, lo, hi);
             }
-            bursts.push_back(Burst{a, beats, tag, 0, sim.cycle + 2 + rnd(uint32_t(lat_max))});
+            bursts.push_back(Burst{a, beats, tag, 0, sim.cycle + 2 + pic.min_latency + rnd(uint32_t(lat_max))});
         }
 
         // Responses, bursts of different tags interleaved
@@ -585,8 +592,19 @@ static void run_picture(Sim &sim, const Picture &pic, const char *label, uint64_
                 cur_burst = -1;
             }
         }
+
+        // Byte stream waiting on a read inside a zero run
+        t->eval();
+        if (t->scan_take) {
+            ++scan_pos;
+        } else if (!t->scan_valid) {
+            for (size_t r = 0; r < pic.zero_runs.size(); ++r)
+                if (scan_pos > pic.zero_runs[r] && scan_pos < pic.zero_runs[r] + 3) run_stalled[r] = true;
+        }
         sim.step();
     }
+    for (bool stalled : run_stalled) cov.run_stalls += stalled;
+    cov.zero_runs += int(pic.zero_runs.size());
 
     // Releases still owed go out before the next picture
     while (!mbp_rel.empty() || !mci_rel.empty()) {
@@ -1110,6 +1128,124 @@ static void run_synthetic(Sim &sim, int count, bool axi_errors, bool resets = fa
     }
 }
 
+// ============================================================================
+// Zero runs that end NAL units
+// ============================================================================
+// Slices are cut by 0x000000 with the run placed at a chosen byte offset of a
+// stream word, or across a burst boundary while reads take 3000 cycles, so
+// that the scanner waits for the refill inside the run. After the run come
+// stray bytes, more zeros before the next prefix, or the end of the stream.
+enum Tail { TAIL_STRAY, TAIL_ZEROS, TAIL_END };
+
+static void append_filler(std::vector<uint8_t> &out, size_t fill) {
+    static const uint8_t prefix[5] = {0, 0, 0, 1, 0x0c};
+    out.insert(out.end(), prefix, prefix + 5);
+    out.insert(out.end(), fill, 0xff);
+    out.push_back(0x80);
+}
+
+static int run_zero_runs(Sim &sim, bool refill) {
+    int pictures = 0;
+    for (int offset = 0; offset < (refill ? 4 : 16); ++offset) {
+        for (int tail = TAIL_STRAY; tail <= TAIL_END; ++tail) {
+            Picture pic;
+            pic.params = random_params();
+            const Params &p = pic.params;
+            random_desc(pic);
+            pic.stream_addr = int64_t(0x12340000ull + uint64_t(rnd(64)) * 0x1000);
+            if (!refill) pic.stream_addr += int64_t(rnd(16));
+            pic.min_latency = refill ? 3000 : 0;
+
+            bool idr     = chance(20);
+            int  ref_idc = idr ? 1 + int(rnd(3)) : int(rnd(4));
+            int  slices  = refill ? 3 : 1 + int(rnd(3));
+            int  size    = p.width_mbs * p.height_mbs / (p.mbaff ? 2 : 1);
+            int  first   = 0;
+            std::vector<uint8_t>             &out = pic.stream;
+            std::vector<Slice>                written;
+            std::vector<std::vector<uint8_t>> kept;
+            size_t                            boundary = 512;
+            for (int k = 0; k < slices; ++k) {
+                Slice s = random_slice(p, first, idr, ref_idc, 0);
+                std::vector<uint8_t> payload;
+                for (uint32_t i = 0, len = 40 + rnd(160); i < len; ++i) {
+                    int r = int(rnd(10));
+                    payload.push_back(r < 3 ? 0 : r < 5 ? uint8_t(rnd(4)) : uint8_t(rnd(256)));
+                }
+                std::vector<uint8_t> raw = escape(write_slice(s, p, payload, int(rnd(8)), rnd(256)));
+                raw.insert(raw.begin(), uint8_t((ref_idc << 5) | (idr ? 5 : 1)));
+                size_t cut    = raw.size() / 2 + rnd(uint32_t(raw.size() / 2));
+                size_t prefix = chance(50) ? 4 : 3;
+
+                // Filler NAL unit that moves the run to its place
+                size_t earliest = out.size() + 6 + prefix + cut;
+                size_t fill;
+                if (refill) {
+                    while (boundary < earliest + size_t(offset)) boundary += 256;
+                    fill     = boundary - size_t(offset) - earliest;
+                    boundary += 512;
+                } else {
+                    uint64_t addr = uint64_t(pic.stream_addr) + earliest;
+                    fill          = ((uint64_t(offset) - addr) & 15) + 16 * rnd(3);
+                }
+                append_filler(out, fill);
+                if (prefix == 4) out.push_back(0);
+                out.insert(out.end(), {0, 0, 1});
+                out.insert(out.end(), raw.begin(), raw.begin() + long(cut));
+                pic.zero_runs.push_back(out.size());
+
+                // The NAL unit keeps its bytes up to the first of the zeros
+                std::vector<uint8_t> head(raw.begin(), raw.begin() + long(cut));
+                while (head.size() > 1 && head.back() == 0) head.pop_back();
+                written.push_back(s);
+                kept.push_back(head);
+
+                bool last = (k + 1 == slices);
+                if (last && tail == TAIL_END) {
+                    // The stream ends inside the run or after it. Short of
+                    // three zeros, they stay in the NAL unit.
+                    size_t zeros = 1 + rnd(6);
+                    out.insert(out.end(), zeros, 0);
+                    size_t trailing = zeros;
+                    for (size_t i = cut; i > 0 && raw[i - 1] == 0; --i) ++trailing;
+                    if (trailing < 3) {
+                        pic.zero_runs.pop_back();
+                        kept.back().assign(raw.begin(), raw.begin() + long(cut));
+                        kept.back().insert(kept.back().end(), zeros, 0);
+                    }
+                } else if (tail == TAIL_STRAY) {
+                    out.insert(out.end(), {0, 0, 0});
+                    if (raw[cut] < 2) out.push_back(0xff);
+                    out.insert(out.end(), raw.begin() + long(cut), raw.end());
+                } else {
+                    out.insert(out.end(), 3 + rnd(6), 0);
+                }
+                first += 1 + int(rnd(uint32_t(std::max(1, size / slices))));
+                if (first >= size) first = size - 1;
+            }
+            if (tail != TAIL_END) append_filler(out, rnd(20));
+            pic.stream_len = uint32_t(out.size());
+            random_dpb(pic, frame_poc_of(written[0], p, pic.desc));
+
+            // The testbench's own split must cut each slice where it was written
+            std::vector<Nal> slice_nals;
+            for (const Nal &n : split(out))
+                if (n.type == 1 || n.type == 5) slice_nals.push_back(n);
+            CHECK(slice_nals.size() == kept.size(), "zero run %d/%d: %zu slices split, %zu written", offset, tail,
+                  slice_nals.size(), kept.size());
+            for (size_t k = 0; k < std::min(slice_nals.size(), kept.size()); ++k)
+                CHECK(slice_nals[k].raw == kept[k], "zero run %d/%d: slice %zu split at %zu bytes, written %zu",
+                      offset, tail, k, slice_nals[k].raw.size(), kept[k].size());
+
+            char label[64];
+            std::snprintf(label, sizeof(label), "zero run %s %d/%d", refill ? "refill" : "offset", offset, tail);
+            run_picture(sim, pic, label);
+            ++pictures;
+        }
+    }
+    return pictures;
+}
+
 int main(int argc, char **argv) {
     Verilated::commandArgs(argc, argv);
     if (argc < 2) {
@@ -1139,6 +1275,18 @@ int main(int argc, char **argv) {
     }
 
     int before = failures;
+    int runs   = run_zero_runs(sim, false);
+    std::printf("%-20s %4d pictures  %s\n", "zero runs at offsets", runs, failures == before ? "ok" : "FAILED");
+    pics += runs;
+    before = failures;
+    int stalls = cov.run_stalls;
+    runs       = run_zero_runs(sim, true);
+    stalls     = cov.run_stalls - stalls;
+    CHECK(stalls > 0, "no zero run met a refill");
+    std::printf("%-20s %4d pictures  %s\n", "zero runs at refills", runs, failures == before ? "ok" : "FAILED");
+    pics += runs;
+
+    before = failures;
     run_synthetic(sim, 1500, false);
     std::printf("%-21s 1500 pictures  %s\n", "synthetic", failures == before ? "ok" : "FAILED");
     before = failures;
@@ -1162,6 +1310,8 @@ int main(int argc, char **argv) {
                 cov.escapes, cov.zero_words, cov.truncated, cov.skipped_nals);
     std::printf("coverage: %d slices closed early, %d read past the stop bit, %d headers cut by the stop bit\n",
                 cov.early_done, cov.late_done, cov_header_cuts);
+    std::printf("coverage: %d zero runs that end a NAL unit, %d with the byte stream waiting inside them\n",
+                cov.zero_runs, cov.run_stalls);
     std::printf("coverage: pictures with error class 0..9:");
     for (int e = 0; e < 10; ++e) std::printf(" %d", cov.errors[e]);
     std::printf("\n");

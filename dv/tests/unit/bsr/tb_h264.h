@@ -130,18 +130,22 @@ inline std::vector<uint8_t> escape(const std::vector<uint8_t> &rbsp) {
     return out;
 }
 
+// A NAL unit runs from its start code prefix to the next 0x000000 or
+// 0x000001, or to the end of the stream (ITU-T H.264, Annex B.2). The bytes
+// from there to the next prefix belong to no NAL unit.
+inline size_t find_zeros(const std::vector<uint8_t> &s, size_t from, bool unit_end) {
+    for (size_t i = from; i + 2 < s.size(); ++i)
+        if (s[i] == 0 && s[i + 1] == 0 && (s[i + 2] == 1 || (unit_end && s[i + 2] == 0))) return i;
+    return s.size();
+}
+
 inline std::vector<Nal> split(const std::vector<uint8_t> &s) {
-    std::vector<size_t> begins;
-    for (size_t i = 0; i + 2 < s.size(); ++i) {
-        if (s[i] == 0 && s[i + 1] == 0 && s[i + 2] == 1) {
-            begins.push_back(i + 3);
-            i += 2;
-        }
-    }
     std::vector<Nal> out;
-    for (size_t k = 0; k < begins.size(); ++k) {
-        size_t b = begins[k];
-        size_t e = (k + 1 < begins.size()) ? begins[k + 1] - 3 : s.size();
+    size_t           code = find_zeros(s, 0, false);
+    while (code < s.size()) {
+        size_t b = code + 3;
+        size_t e = find_zeros(s, b, true);
+        code     = find_zeros(s, e, false);
         if (e <= b) continue;
         Nal n;
         n.forbidden = s[b] >> 7;

@@ -121,7 +121,7 @@ The sets below were run by the make targets named, in the CI run of revision
 | Set | Result | Make target |
 |---|---|---|
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (80), and the top-level sets | 19 of 19 target groups pass | `make test` |
-| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 255 rows: 253 passed, 0 failed, 2 expected failures (`sg-nal-zero-run` on both builds, a known issue), 59 of 59 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 255 rows: 253 passed, 0 failed, 2 expected failures (`sg-nal-zero-run` on both builds), 59 of 59 cover points. Both rows pass on a later revision, whose start code scan ends a NAL unit at 0x000000, and the known-issues list holds no row. That revision was run on 138 rows of the three sets, not on the whole of `make test` | `make test` (`test-top-cov`, `test-top-rest`) |
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers, slice sequencer markers) | 17 of 17 tasks pass | `make formal` |
 | Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 59 of 59 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, both proved by `make mutant-proofs`), 0 failed | `make mutants` |

@@ -83,18 +83,21 @@ TEST_TARGETS :=
 TEST_PARALLEL ?= 3
 
 # The itq test reads levels that the CAVLC testbench decodes, the two CABAC
-# builds share their streams and model, and the top-level sets read the
-# streams that streams-check writes, so each group shares a build and runs in
-# one make call, in order.
-TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small streams-check test-top-cov test-top-rest
-TEST_GROUPS = streams-check+test-top-cov+test-top-rest $(filter-out $(TEST_PAIRS),$(TEST_TARGETS)) \
-              test-cavlc+test-itq test-cabac+test-cabac-small
+# builds share their streams and model, the three ids_mbp targets share the
+# small build, and the top-level sets read the streams that streams-check
+# writes, so each group shares a build and runs in one make call, in order.
+TEST_PAIRS  = test-cavlc test-itq test-cabac test-cabac-small test-mbp test-mbp-trace-small-wide \
+              test-mbp-hold-spill streams-check test-top-cov test-top-rest
+TEST_GROUPS = streams-check+test-top-cov+test-top-rest test-mbp+test-mbp-trace-small-wide+test-mbp-hold-spill \
+              test-cavlc+test-itq test-cabac+test-cabac-small $(filter-out $(TEST_PAIRS),$(TEST_TARGETS))
 
-# The harness builds come first, so that no two groups build them at once.
-# Every group leaves its coverage counts for make coverage.
+# The stream generator and its model build come first, because several
+# groups read them. Only the top-level group uses the harness builds, so it
+# makes them itself while the unit groups run beside it. Every group leaves
+# its coverage counts for make coverage.
 test:
 	@rm -rf $(COV_RUNS)
-	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) harness harness-cov streamgen-tools
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) streamgen-tools
 	@IDS_COV_DIR=$(abspath $(COV_RUNS)) \
 	  bash dv/tests/run_targets.sh $(BUILD) $(TEST_PARALLEL) $(JOBS) $(TEST_GROUPS)
 

@@ -9,9 +9,13 @@ streams=$build/streams
 mkdir -p "$streams"
 command -v ffmpeg >/dev/null || { echo "check_model: ffmpeg not found"; exit 1; }
 
-# build
-srcs=$(ls "$root"/dv/model/*.cpp | grep -v ids_streamgen)
-g++ -std=c++17 -O2 -Wall -o "$build/ids_model" $srcs || { echo "check_model: build failed"; exit 1; }
+# build, unless a built driver is given
+model=${MODEL:-$build/ids_model}
+if [ -z "${MODEL:-}" ]; then
+  srcs=$(ls "$root"/dv/model/*.cpp | grep -v ids_streamgen)
+  g++ -std=c++17 -O2 -Wall -o "$model" $srcs || { echo "check_model: build failed"; exit 1; }
+fi
+[ -x "$model" ] || { echo "check_model: $model not found"; exit 1; }
 
 # custom quantization matrices
 cat > "$build/custom.cqm" << 'CQM'
@@ -144,7 +148,7 @@ for c in "${cases[@]}"; do
   fi
   trace=()
   [ -n "$checks" ] && trace=(--trace "$s.trace")
-  if ! "$build/ids_model" ${trace[@]+"${trace[@]}"} "$s.264" "$s.yuv" 2> "$s.err" || ! grep -q ' 0 with errors$' "$s.err"; then
+  if ! "$model" ${trace[@]+"${trace[@]}"} "$s.264" "$s.yuv" 2> "$s.err" || ! grep -q ' 0 with errors$' "$s.err"; then
     echo "FAIL $name (model error, see $s.err)"
     fail=$((fail + 1))
     continue

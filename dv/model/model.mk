@@ -17,7 +17,10 @@ $(MODEL_BUILD)/ids_model: $(MODEL_BUILD)/libids_model.a $(MODEL_DIR)/ids_model_m
 .PHONY: model model-check
 model: $(MODEL_BUILD)/ids_model
 
-model-check:
-	bash $(MODEL_DIR)/check_model.sh
+# The driver of the stream generator's build is the one model binary of make
+# test, so the check reads it instead of compiling the sources again.
+model-check: $(BUILD)/streamgen/model/ids_model
+	BUILD_DIR=$(abspath $(BUILD))/model MODEL=$(abspath $(BUILD)/streamgen/model/ids_model) \
+	  bash $(MODEL_DIR)/check_model.sh
 
 TEST_TARGETS += model-check

@@ -61,9 +61,15 @@ run_one() {
       echo "FAIL $name: $stream or its expected output is missing (make streams-check)"
       return
     fi
-    # Rows that share a stream run in parallel, so the log is renamed into place
-    ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$stream" -f null - 2> "$types.$name.tmp"
-    mv -f "$types.$name.tmp" "$types"
+    # Made once per stream, again only when the stream generator's run has
+    # rewritten the stream
+    (
+      flock 9
+      if [ ! -s "$types" ] || [ "$stream" -nt "$types" ]; then
+        ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$stream" -f null - 2> "$types.tmp"
+        mv -f "$types.tmp" "$types"
+      fi
+    ) 9> "$types.lock"
   fi
   set -- "${@//@STREAMGEN@/$sgstreams}"
 

@@ -17,7 +17,7 @@ test-unit-axi:
 	@for b in large small; do \
 	  small=$$([ $$b = small ] && echo 1 || echo 0); \
 	  echo "ids_axi unit test, $$b build"; \
-	  mkdir -p $(AXI_TB_DIR); $(VERILATOR) --cc --exe --build --assert -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --build-jobs $(JOBS) \
+	  mkdir -p $(AXI_TB_DIR); $(VERILATOR) --cc --exe --build --assert -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2" --build-jobs $(JOBS) \
 	    -Wno-fatal --top-module ids_axi_tb -GSMALL=$$small \
 	    -Mdir $(AXI_TB_DIR)/$$b -o tb_axi $(AXI_TB_SRCS) \
 	    $(CURDIR)/dv/tests/unit/axi/tb_axi.cpp >$(AXI_TB_DIR).$$b.log 2>&1 \

@@ -12,7 +12,7 @@ TEST_TARGETS += test-cabac-engine
 .PHONY: test-cabac-engine
 test-cabac-engine:
 	@mkdir -p $(CABAC_ENGINE_OBJ)
-	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall \
+	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall -MAKEFLAGS "OPT_GLOBAL=-O2" \
 	  -Mdir $(CABAC_ENGINE_OBJ) --top-module ids_cabac_engine \
 	  $(CABAC_ENGINE_SRC) dv/tests/unit/cabac/tb_cabac_engine.cpp $(CABAC_MODEL_SRC) \
 	  -CFLAGS "-I$(abspath dv/model) -std=c++17" >/dev/null
@@ -73,7 +73,7 @@ TEST_TARGETS += test-cabac-init test-cabac test-cabac-small
 # Context initialization, every model and QP
 test-cabac-init:
 	@mkdir -p $(CABAC_DIR)/init
-	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall -Wno-UNUSEDPARAM \
+	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall -Wno-UNUSEDPARAM -MAKEFLAGS "OPT_GLOBAL=-O2" \
 	  -Mdir $(CABAC_DIR)/init --top-module ids_cabac_init \
 	  rtl/cabac/ids_cabac_pkg.sv rtl/cabac/ids_cabac_init_rom.sv rtl/cabac/ids_cabac_init.sv \
 	  dv/tests/unit/cabac/tb_cabac_init.cpp $(CABAC_MODEL_SRC) \

@@ -15,7 +15,7 @@ test-unit-cmd:
 	  small=$$([ $$b = small ] && echo 1 || echo 0); \
 	  echo "ids_cmd unit test, $$b build"; \
 	  mkdir -p $(CMD_TB_DIR); \
-	  $(VERILATOR) --cc --exe --build --assert -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --build-jobs $(JOBS) \
+	  $(VERILATOR) --cc --exe --build --assert -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2" --build-jobs $(JOBS) \
 	    -Wno-fatal --top-module ids_cmd_tb -GSMALL=$$small \
 	    -Mdir $(CMD_TB_DIR)/$$b -o tb_cmd $(CMD_TB_SRCS) \
 	    $(CURDIR)/dv/tests/unit/cmd/tb_cmd.cpp >$(CMD_TB_DIR).$$b.log 2>&1 \

@@ -26,7 +26,7 @@ test-dbf-large test-dbf-small: test-dbf-%: $(BUILD)/unit/dbf_%/Vtb_dbf $(DBF_MOD
 $(BUILD)/unit/dbf_%/Vtb_dbf: $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --cc --exe --build --assert -j $(JOBS) -Wno-fatal \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module tb_dbf -GSMALL=$(if $(filter small,$*),1,0) \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2" --top-module tb_dbf -GSMALL=$(if $(filter small,$*),1,0) \
 	  --Mdir $(dir $@) -o Vtb_dbf $(DBF_SOURCES) $(DBF_TB_DIR)/tb_dbf.cpp
 
 TEST_TARGETS += test-dbf
@@ -38,7 +38,7 @@ DBF_THRESH_DIR := $(BUILD)/unit/dbf_thresh
 
 test-dbf-thresh:
 	@mkdir -p $(DBF_THRESH_DIR)
-	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall \
+	$(VERILATOR) --cc --exe --build -O2 -j $(JOBS) --assert -Wall -MAKEFLAGS "OPT_GLOBAL=-O2" \
 	  -Mdir $(DBF_THRESH_DIR) --top-module ids_dbf_thresh rtl/dbf/ids_dbf_thresh.sv \
 	  $(DBF_TB_DIR)/tb_dbf_thresh.cpp $(abspath dv/model/ids_tables.cpp) \
 	  -CFLAGS "-I$(abspath dv/model) -std=c++17" >/dev/null

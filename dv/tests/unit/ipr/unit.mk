@@ -23,7 +23,7 @@ test-ipr-large test-ipr-small: test-ipr-%: $(BUILD)/unit/ipr_%/Vtb_ipr $(IPR_MOD
 $(BUILD)/unit/ipr_%/Vtb_ipr: $(IPR_SOURCES) $(IPR_TB_DIR)/tb_ipr.cpp
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --cc --exe --build --assert -j $(JOBS) -Wno-fatal \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module tb_ipr -GSMALL=$(if $(filter small,$*),1,0) \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2" --top-module tb_ipr -GSMALL=$(if $(filter small,$*),1,0) \
 	  --Mdir $(dir $@) -o Vtb_ipr $(IPR_SOURCES) $(IPR_TB_DIR)/tb_ipr.cpp
 
 TEST_TARGETS += test-ipr

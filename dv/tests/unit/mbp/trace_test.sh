@@ -2,17 +2,17 @@
 # ============================================================================
 # trace_test.sh : ids_mbp against reference model traces of x264 streams
 # ============================================================================
-# Usage: trace_test.sh TB_BINARY WORK_DIR [all|narrow|wide]
+# Usage: trace_test.sh TB_BINARY MODEL WORK_DIR [all|narrow|wide]
 # narrow keeps the streams at most 16 macroblocks wide, wide the others.
 set -u
 tb=$1
-work=$2
-select=${3:-all}
-root=$(cd "$(dirname "$0")/../../../.." && pwd)
+model=$2
+work=$3
+select=${4:-all}
 mkdir -p "$work"
-command -v ffmpeg >/dev/null || { echo "trace_test: ffmpeg not found"; exit 1; }
-srcs=$(ls "$root"/dv/model/*.cpp | grep -v ids_streamgen)
-g++ -std=c++17 -O2 -o "$work/ids_model" $srcs || { echo "trace_test: model build failed"; exit 1; }
+for tool in ffmpeg "$model"; do
+  command -v "$tool" >/dev/null || { echo "trace_test: $tool not found"; exit 1; }
+done
 
 # MBAFF: rotating content woven into interlaced frames gives a mix of field
 # and frame pairs
@@ -47,7 +47,7 @@ for c in "${cases[@]}"; do
   case "$opts" in *"-coder 0"*) cabac=0 ;; esac
   # shellcheck disable=SC2086
   if ! ffmpeg -v error -y -f lavfi -i "$src" -frames:v "$frames" -pix_fmt yuv420p -c:v libx264 $opts "$s.264" ||
-     ! "$work/ids_model" --trace "$s.trace" "$s.264" "$s.yuv" 2> "$s.model.log"; then
+     ! "$model" --trace "$s.trace" "$s.264" "$s.yuv" 2> "$s.model.log"; then
     echo "FAIL $name (stream or trace)"
     fail=$((fail + 1))
     continue

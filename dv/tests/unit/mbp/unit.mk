@@ -15,6 +15,7 @@ MBP_SRC   := rtl/ids_pkg.sv rtl/if/ids_pic_if.sv rtl/if/ids_rd_if.sv rtl/if/ids_
              $(MBP_DIR)/ids_spill_model.sv \
              $(MBP_DIR)/ids_mbp_tb.sv
 MBP_CPP   := $(MBP_DIR)/tb_mbp.cpp $(MBP_DIR)/mbp_model.cpp
+MBP_MODEL := $(BUILD)/streamgen/model/ids_model
 
 .PHONY: test-mbp test-mbp-large test-mbp-small
 
@@ -30,43 +31,44 @@ $(MBP_BUILD)/%/Vids_mbp_tb: $(MBP_SRC) $(MBP_CPP) $(MBP_DIR)/mbp_model.h
 # a mutant's copy before the small build is made.
 test-mbp: test-mbp-large test-mbp-small
 
-test-mbp-large: $(MBP_BUILD)/large/Vids_mbp_tb
+test-mbp-large: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL)
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=1 +pictures=60 +max_width=24
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=2 +pictures=60 +max_width=6 +reset=15
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=4 +pictures=48 +max_width=20 +mbaff=100
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=9 +pictures=48 +max_width=24 +mbaff=30 +damage
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=13 +pictures=48 +max_width=24 +mbaff=30 +damage +hold_out
-	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_BUILD)/trace_large all
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL) $(MBP_BUILD)/trace_large all
 
-test-mbp-small: $(MBP_BUILD)/small/Vids_mbp_tb
+test-mbp-small: $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL)
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=3 +pictures=48 +max_width=16 +mbaff=30 +reset=10
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=7 +pictures=48 +max_width=16 +mbaff=30 +damage
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=8 +pictures=24 +min_width=17 +max_width=24 +mbaff=30 +damage
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=11 +pictures=48 +max_width=16 +mbaff=30 +damage +hold_out
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=12 +pictures=32 +min_width=17 +max_width=24 +mbaff=30 +damage +hold_out
-	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_BUILD)/trace_small narrow
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL) $(MBP_BUILD)/trace_small narrow
 
 TEST_TARGETS += test-mbp
 
 # test-mbp runs the reference model traces of x264 streams too. Streams
 # wider than the 16-column window of the small build spill their line stores
-# to a behavioural spill memory, and run as a test of their own, on a build
-# of their own because targets run in parallel.
+# to a behavioural spill memory, and run as a test of their own. It and the
+# hold test below use the small build of test-mbp, and make test runs the
+# three targets in one make call, so that the build is made once.
 .PHONY: test-mbp-trace-small-wide
 
-test-mbp-trace-small-wide: $(MBP_BUILD)/small-wide/Vids_mbp_tb
-	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small-wide/Vids_mbp_tb $(MBP_BUILD)/trace_small_wide wide
+test-mbp-trace-small-wide: $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL)
+	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL) $(MBP_BUILD)/trace_small_wide wide
 
 TEST_TARGETS += test-mbp-trace-small-wide
 
 # Held back end in spilling pictures, at two seeds that failed while the hold
-# runs still sent the macroblocks of dropped slices, on a build of its own.
+# runs still sent the macroblocks of dropped slices
 .PHONY: test-mbp-hold-spill
 
-test-mbp-hold-spill: $(MBP_BUILD)/small-hold/Vids_mbp_tb
+test-mbp-hold-spill: $(MBP_BUILD)/small/Vids_mbp_tb
 	@status=0; \
 	for seed in 20 29; do \
-	  $(MBP_BUILD)/small-hold/Vids_mbp_tb +seed=$$seed +pictures=32 +min_width=17 +max_width=24 \
+	  $(MBP_BUILD)/small/Vids_mbp_tb +seed=$$seed +pictures=32 +min_width=17 +max_width=24 \
 	    +mbaff=30 +damage +hold_out || status=1; \
 	done; \
 	exit $$status

@@ -21,7 +21,7 @@ TEST_TARGETS += test-mci-large test-mci-small test-mci-rate-large test-mci-rate-
 # by side, so the build is serialized.
 MCI_BUILD = mkdir -p $(BUILD)/mci/$* && \
 	  flock $(BUILD)/mci/$*.lock $(VERILATOR) --cc --exe --build --assert -O2 --build-jobs $(JOBS) \
-	  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  -Mdir $(BUILD)/mci/$* --top-module ids_mci_tb -GSMALL=$(if $(filter small,$*),1,0) \
 	  $(MCI_TB_SRC) dv/tests/unit/mci/tb_mci.cpp $(MCI_MODEL_SRC) \
 	  -CFLAGS "-std=c++17 -I$(abspath dv/model)" >/dev/null

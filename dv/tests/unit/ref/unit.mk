@@ -15,7 +15,7 @@ TEST_TARGETS += test-ref-large test-ref-small
 test-ref-large test-ref-small: test-ref-%:
 	@mkdir -p $(BUILD)/ref/$*
 	$(VERILATOR) --cc --exe --build --assert -O2 --build-jobs $(JOBS) --x-assign unique --x-initial unique \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  -Mdir $(BUILD)/ref/$* --top-module ids_ref_tb -GSMALL=$(if $(filter small,$*),1,0) \
 	  $(REF_TB_SRC) dv/tests/unit/ref/tb_ref.cpp -CFLAGS "-std=c++17" >/dev/null
 	$(BUILD)/ref/$*/Vids_ref_tb +verilator+rand+reset+2 +verilator+seed+11

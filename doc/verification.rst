@@ -1940,10 +1940,14 @@ Each line gives the reason.
        layout runs, up from 174 and 37 on revision ``265271f`` with the 27
        top-level rows and two rate targets added since (section 11.3). Two
        cores would need close to two hours, at the limit of a CI run. The
-       aim of about 120 processor-minutes is not met after two attempts, and
-       the wall time is above the customer requirements' aim of half an hour
-       for the full CI run. Nearly all of it is simulation of the top-level
-       rows and of the unit tests.
+       wall time is above the customer requirements' aim of half an hour
+       for the full CI run. On revision ``26c4e09`` the unit test groups and
+       ``model-check`` of ``make test`` took 1,628 processor seconds against
+       2,405 in that run, and its top-level group was not run to its end.
+       The simulation of the top-level rows alone takes 6,500 to 7,000
+       processor seconds (section 11.4), so the aim of about 120
+       processor-minutes is not met after three attempts, and changes to
+       the builds and runners alone cannot meet it.
    * - Coverage run
      - ``make coverage`` measures the unit tests, the default set and the 26
        rows of ``dv/coverage/top_runs.txt`` only (section 10). The other
@@ -2629,6 +2633,10 @@ The processor time of a run is kept down as follows:
   ``test-mbp-small``), with the same seeds and arguments as before. A
   mutated copy that a large run kills stops before the small testbench is
   built.
+* ``test-mbp-trace-small-wide`` and ``test-mbp-hold-spill`` run on the small
+  testbench of ``test-mbp``, and ``make test`` runs the three targets in one
+  group, in this order. Each of the two made a build of its own before, with
+  the same sources and flags.
 * The x264 streams and golden decodes of the top-level rows are kept in one
   folder (``build/top-streams``) for the plain and the counting harness
   builds, so that a stream used by rows of ``test-top-cov`` and
@@ -2649,8 +2657,24 @@ The processor time of a run is kept down as follows:
   runtime) from the entries of ``make test``. A mutated copy still compiles
   most of its generated code, because one changed line renumbers
   Verilator's temporaries across the model.
-* The CABAC and intra prediction tests use the stream generator's build of
-  the reference model instead of building their own.
+* The CABAC, intra prediction and deblocking tests, the trace runs of
+  ``test-mbp`` and ``model-check`` use the stream generator's build of the
+  reference model (``build/streamgen/model``). ``model-check`` and each of
+  the three trace runs of ``ids_mbp`` compiled the model sources in one g++
+  call before, about 19 processor seconds each.
+* Every unit test build compiles Verilator's runtime library at ``-O2``
+  (``OPT_GLOBAL``), as the harness builds do, so that ccache can serve one
+  compile of it to the later builds with the same compiler flags. Before, ``-O1``,
+  ``-Os`` and ``-O2`` made four such sets among the unit builds, and each
+  set compiled the library again, about 23 processor seconds at ``-Os``.
+  Two sets remain, the builds with ``-std=c++17`` and those without.
+* ``make test`` builds the stream generator and its model first, and the
+  top-level group makes the four harness builds itself, while the unit groups
+  run beside it. Before, every group waited for the four harness builds.
+  This changes the wall time only.
+* The ffmpeg macroblock-type log of a project-made stream is made once per
+  stream, and again only when ``streams-check`` has rewritten the stream, so
+  the 108 rows on project-made streams decode 87 streams for it, not 108.
 * ``make elab`` checks for latches with ``select -assert-none`` on the
   latch cell types, and for combinational loops, undriven and multiply
   driven nets with ``check -assert``. ``check`` follows loops bit by bit, so
@@ -2834,3 +2858,130 @@ Further savings that were not made:
   that names two targets (``test-mci-*``, ``test-ref-*``) runs the second
   only when the first does not kill it. The test column of the table was
   not changed, and no row was run against a smaller test.
+
+11.4 Where the time goes
+------------------------
+
+The processor time of ``make test`` in the run of section 11.3 splits as
+follows. The shares were measured one at a time on the shared eight-core
+machine under a load average of 16 to 20 from other work, in processor
+seconds (user and system).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Part
+     - Processor
+     - How it was measured
+   * - Simulation of the top-level rows
+     - 6,500 to 7,000
+     - The rows ran 42,962,606 cycles on the plain builds (164 rows) and
+       12,326,219 on the builds with counters (91 rows). Rows
+       ``i64-cavlc``, ``ippp-ref1`` and ``bframes-spatial`` of the large
+       build ran at 7,700 to 9,300 cycles per second, and the counters add
+       about 30 percent (section 10). The whole top-level group took 7,183
+       with ``streams-check`` and the ffmpeg runs.
+   * - Four harness builds
+     - 1,674
+     - with the stream generator's tools, the rest of ``make test`` after
+       its groups. The large build without counters took 493 alone, with
+       ``build-jobs 2`` and an empty compiler cache. One generated file of
+       1.07 MB took 10.6 seconds at ``-O2``.
+   * - Unit test groups and ``model-check``
+     - 2,405
+     - Mostly builds. The runs of ``test-ref-large`` and
+       ``test-ref-small`` took 12.9 and 9.0 of their 104 and 87 seconds,
+       those of ``test-unit-axi`` 2.5 of 151, ``test-unit-cmd`` 0.2 of 71,
+       ``test-cabac-engine`` 0.3 of 63 and ``test-cabac-init`` under 0.1
+       of 55. The build of ``test-cabac-init`` took 53 seconds without the
+       compiler cache, of which Verilator's runtime library took 23 at
+       ``-Os``.
+   * - ``streams-check``
+     - 144
+     - with the builds of the stream generator and of its model
+   * - One compile of the reference model
+     - 19
+     - g++ ``-O2`` of the 12 model sources besides the driver's main file
+
+In a profile of row ``ippp-ref1`` the model's clocked code
+(``_nba_sequent`` functions) took over 95 percent of the samples, one
+function alone 27 percent. The simulation of the rows alone is therefore
+close to the aim of about 120 processor-minutes (7,200 seconds) for the six
+targets together, and no change to the builds or the runners can meet that
+aim while every row runs on the present model at the present speed.
+
+The changes listed last in section 11.1 were measured as a whole, by the
+groups of ``nice -n 19 make test JOBS=2`` of revision ``26c4e09`` against
+those of the run of section 11.3 (eight jobs). The load differed between the two runs,
+so a difference of a few seconds in a group says little. Every group listed
+passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Group of ``make test``
+     - Before
+     - After
+   * - ``test-mbp``, ``test-mbp-trace-small-wide`` and
+       ``test-mbp-hold-spill`` (one group after)
+     - 453
+     - 229
+   * - ``test-cavlc+test-itq``
+     - 366
+     - 264
+   * - ``test-cabac+test-cabac-small``
+     - 278
+     - 204
+   * - ``test-dbf``
+     - 155
+     - 117
+   * - ``test-unit-axi``
+     - 151
+     - 125
+   * - ``test-bsr``
+     - 147
+     - 89
+   * - ``test-ipr``
+     - 122
+     - 100
+   * - ``test-mci-large``, ``test-mci-small``, ``test-mci-rate-large``,
+       ``test-mci-rate-small``
+     - 227
+     - 189
+   * - ``test-ref-large``, ``test-ref-small``
+     - 191
+     - 128
+   * - ``model-check``
+     - 91
+     - 54
+   * - ``test-unit-cmd``
+     - 71
+     - 47
+   * - ``test-cabac-engine``, ``test-cabac-init``
+     - 118
+     - 54
+   * - ``test-dbf-thresh``
+     - 35
+     - 28
+   * - All of the above
+     - 2,405
+     - 1,628
+
+``model-check`` alone, run by ``make model-check`` with the model of the
+stream generator's build already made, took 60 seconds and passed its 56
+streams.
+
+The top-level group (``streams-check``, ``test-top-cov``,
+``test-top-rest``) of that ``make test`` call was not run to its end, so its
+processor time, its rows and its cover points are not given here for this
+revision. Its rows, streams, seeds and harness flags are those of section
+11.3, and its harness builds are now made inside the group.
+
+Further savings that were not tried: ``-O3`` or profile-guided compilation
+of the harness model, splitting the model's large functions
+(``--output-split-cfuncs``), linking one library of the reference model into
+the unit test builds in place of compiling its sources there, and
+``-std=c++17`` in the five unit builds without it, which would leave one set
+of runtime objects.

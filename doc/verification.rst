@@ -2664,10 +2664,11 @@ The processor time of a run is kept down as follows:
   call before, about 19 processor seconds each.
 * Every unit test build compiles Verilator's runtime library at ``-O2``
   (``OPT_GLOBAL``), as the harness builds do, so that ccache can serve one
-  compile of it to the later builds with the same compiler flags. Before, ``-O1``,
-  ``-Os`` and ``-O2`` made four such sets among the unit builds, and each
-  set compiled the library again, about 23 processor seconds at ``-Os``.
-  Two sets remain, the builds with ``-std=c++17`` and those without.
+  compile of it to the later builds with the same compiler flags. Before,
+  ``-O1``, ``-Os`` and ``-O2`` made four such sets among the unit builds,
+  and each set compiled the library again, about 23 processor seconds at
+  ``-Os``. Two sets remain, the builds with ``-std=c++17`` and those
+  without.
 * ``make test`` builds the stream generator and its model first, and the
   top-level group makes the four harness builds itself, while the unit groups
   run beside it. Before, every group waited for the four harness builds.

@@ -1943,7 +1943,8 @@ Each line gives the reason.
        wall time is above the customer requirements' aim of half an hour
        for the full CI run. On revision ``26c4e09`` the unit test groups and
        ``model-check`` of ``make test`` took 1,628 processor seconds against
-       2,405 in that run, and its top-level group was not run to its end.
+       2,405 in that run. Its rows of ``test-top-cov`` passed, and those of
+       ``test-top-rest`` were not run to their end.
        The simulation of the top-level rows alone takes 6,500 to 7,000
        processor seconds (section 11.4), so the aim of about 120
        processor-minutes is not met after three attempts, and changes to
@@ -2974,11 +2975,14 @@ passed.
 stream generator's build already made, took 60 seconds and passed its 56
 streams.
 
-The top-level group (``streams-check``, ``test-top-cov``,
-``test-top-rest``) of that ``make test`` call was not run to its end, so its
-processor time, its rows and its cover points are not given here for this
-revision. Its rows, streams, seeds and harness flags are those of section
-11.3, and its harness builds are now made inside the group.
+In the top-level group of that ``make test`` call, ``streams-check``
+passed its 87 streams, and ``test-top-cov`` built the two harness builds
+with counters and passed its 91 rows, with 59 of 59 cover points.
+``test-top-rest`` (the 164 other rows, on the plain builds) was not run to
+its end, so the processor time of the group and of the whole target is not
+given here for this revision. The rows, streams, seeds and harness flags of
+the group are those of section 11.3, and its harness builds are now made
+inside the group.
 
 Further savings that were not tried: ``-O3`` or profile-guided compilation
 of the harness model, splitting the model's large functions

@@ -1943,11 +1943,11 @@ Each line gives the reason.
        wall time is above the customer requirements' aim of half an hour
        for the full CI run. On revision ``26c4e09`` the unit test groups and
        ``model-check`` of ``make test`` took 1,628 processor seconds against
-       2,405 in that run. Its rows of ``test-top-cov`` passed, and those of
-       ``test-top-rest`` were not run to their end.
-       The simulation of the top-level rows alone takes 6,500 to 7,000
-       processor seconds (section 11.4), so the aim of about 120
-       processor-minutes is not met after three attempts, and changes to
+       2,405 in that run, and the whole ``make test`` passed in 8,327
+       processor seconds and 7,219 of wall time with two jobs under a
+       lighter load. The top-level group with the harness builds took 6,602
+       of them (section 11.4), so the aim of about 120 processor-minutes
+       for all six targets is not met after three attempts, and changes to
        the builds and runners alone cannot meet it.
    * - Coverage run
      - ``make coverage`` measures the unit tests, the default set and the 26
@@ -2877,13 +2877,15 @@ seconds (user and system).
      - Processor
      - How it was measured
    * - Simulation of the top-level rows
-     - 6,500 to 7,000
+     - 4,600 to 7,000
      - The rows ran 42,962,606 cycles on the plain builds (164 rows) and
        12,326,219 on the builds with counters (91 rows). Rows
        ``i64-cavlc``, ``ippp-ref1`` and ``bframes-spatial`` of the large
-       build ran at 7,700 to 9,300 cycles per second, and the counters add
-       about 30 percent (section 10). The whole top-level group took 7,183
-       with ``streams-check`` and the ffmpeg runs.
+       build ran at 7,700 to 9,300 cycles per second under that load, and
+       the counters add about 30 percent (section 10). The whole top-level
+       group took 7,183 with ``streams-check`` and the ffmpeg runs. In the
+       ``make test`` below, under a lighter load, the group took 6,602 with
+       the four harness builds.
    * - Four harness builds
      - 1,674
      - with the stream generator's tools, the rest of ``make test`` after
@@ -2908,10 +2910,11 @@ seconds (user and system).
 
 In a profile of row ``ippp-ref1`` the model's clocked code
 (``_nba_sequent`` functions) took over 95 percent of the samples, one
-function alone 27 percent. The simulation of the rows alone is therefore
-close to the aim of about 120 processor-minutes (7,200 seconds) for the six
-targets together, and no change to the builds or the runners can meet that
-aim while every row runs on the present model at the present speed.
+function alone 27 percent. The rows and the four harness builds therefore
+take most of ``make test``, and without fewer or faster rows ``make test``
+alone stays above the aim of about 120 processor-minutes (7,200 seconds)
+for the six targets together. The figures also depend on the load of the
+machine by a quarter or more, as the top-level group shows.
 
 The changes listed last in section 11.1 were measured as a whole, by the
 groups of ``nice -n 19 make test JOBS=2`` of revision ``26c4e09`` against
@@ -2975,14 +2978,17 @@ passed.
 stream generator's build already made, took 60 seconds and passed its 56
 streams.
 
-In the top-level group of that ``make test`` call, ``streams-check``
-passed its 87 streams, and ``test-top-cov`` built the two harness builds
-with counters and passed its 91 rows, with 59 of 59 cover points.
-``test-top-rest`` (the 164 other rows, on the plain builds) was not run to
-its end, so the processor time of the group and of the whole target is not
-given here for this revision. The rows, streams, seeds and harness flags of
-the group are those of section 11.3, and its harness builds are now made
-inside the group.
+The whole ``make test`` call passed. Its 19 groups passed,
+``streams-check`` its 87 streams, and the 255 top-level rows gave 253
+passes and the 2 expected failures of ``dv/tests/known_issues.txt``
+(``sg-nal-zero-run`` and ``sg-nal-zero-run-small``), with 59 of 59 cover
+points in ``test-top-cov``. It took 7,219 seconds of wall time and 8,327
+processor seconds (7,934 user and 393 system) under ``nice -n 19`` with two
+jobs beside layout runs, against 2,062 and 11,262 in the run of section
+11.3 on eight cores. The top-level group (``streams-check``,
+``test-top-cov``, ``test-top-rest`` and now the four harness builds) took
+6,602 of them. Its rows, streams, seeds and harness flags are those of
+section 11.3, so its share of the difference comes from the load.
 
 Further savings that were not tried: ``-O3`` or profile-guided compilation
 of the harness model, splitting the model's large functions

@@ -289,11 +289,12 @@ and under 6 for each of the others. The harness model is compiled at `-O2`,
 `make elab` runs both builds side by side, and `make mutants` does not repeat
 the unmutated tests that `make test` passed. On two cores the run would take
 close to two hours, at the limit of a CI run and well above the aim of about
-120 processor-minutes. On revision `26c4e09` the unit test groups and the
-model check of `make test` took 27 processor-minutes against 40 in that run.
-The simulation of the top-level rows alone takes 108 to 117, so the aim
-cannot be met by the builds and runners alone (Top-Level Verification,
-sections 8 and 11).
+120 processor-minutes. On revision `26c4e09` `make test` passed with two
+jobs in 139 processor-minutes and 120 minutes of wall time under a lighter
+load. Its unit test groups and model check took 27 processor-minutes
+against 40 in that run, and the top-level rows with the four harness builds
+110, so the aim cannot be met by the builds and runners alone (Top-Level
+Verification, sections 8 and 11).
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
 `make pnr` (layout of the blocks of `syn/blocks.txt`), `make gls` and

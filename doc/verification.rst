@@ -1944,7 +1944,7 @@ Each line gives the reason.
        for the full CI run. On revision ``26c4e09`` the unit test groups and
        ``model-check`` of ``make test`` took 1,628 processor seconds against
        2,405 in that run, and the whole ``make test`` passed in 8,327
-       processor seconds and 7,219 of wall time with two jobs under a
+       processor seconds and 7,219 seconds of wall time with two jobs under a
        lighter load. The top-level group with the harness builds took 6,602
        of them (section 11.4), so the aim of about 120 processor-minutes
        for all six targets is not met after three attempts, and changes to

@@ -129,12 +129,16 @@ separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
 unit. ``build/syn/summary.txt`` lists the source revision of each unit
-netlist. Every unit and ``ids_top`` of the large build were made on revision
-``0419c04``, and those of the small build on revision ``02117a5``. Later
-revisions changed ``ids_cmd`` (the gate on the unit error events, section 3
-of the Architecture document), ``ids_mbp`` (the concealment QP) and
-``ids_mci_seq`` (the partition hand-over), which have not been synthesized
-again.
+netlist. The large build was synthesized again after the changes of
+``ids_cmd`` (the gate on the unit error events, section 3 of the Architecture
+document), ``ids_mbp`` (the concealment QP), ``ids_mci_seq`` (the partition
+hand-over), ``ids_bsr_nal`` (the end of a NAL unit at 0x000000) and
+``ids_itq_idct8`` (its buffers in modules of their own). Its unit netlists
+were made on revisions ``2d48877`` to ``1c0e7f7``, each from sources equal to
+those of revision ``1c0e7f7`` (section 7.3), and its ``ids_top`` row is the
+whole design stitched again from them on revision ``1c0e7f7``. The small
+build was made on revision ``02117a5`` and has not been synthesized since
+these changes.
 
 The rebuilt storage and lanes of sections 4.9 to 4.11 and 6.6 of the
 Architecture document changed the five units below, large build first, then
@@ -168,19 +172,19 @@ The large build is listed below.
 Unit         Cells         Flops      Cell area  Macros  Macro area  WNS     TNS     Failing
                                       (um2)              (um2)       (ps)    (ps)    endpoints
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
-ids_cmd      60,809        13,247     9,242      0       0           1628.8  0       0
-ids_bsr      53,240        6,150      6,630      3       247         1251.4  0       0
+ids_cmd      53,231        13,248     8,814      0       0           1594.3  0       0
+ids_bsr      53,569        6,150      6,693      3       247         1252.7  0       0
 ids_cavlc    37,549        4,436      4,714      0       0           323.4   0       0
 ids_cabac    111,323       10,642     13,214     0       0           167.0   0       0
-ids_mbp      186,820       24,745     23,852     36      9,815       600.9   0       0
-ids_itq      167,745       11,181     19,384     4       1,101       1088.8  0       0
+ids_mbp      186,301       24,744     23,789     36      9,815       637.4   0       0
+ids_itq      166,680       11,181     19,419     4       1,101       1083.2  0       0
 ids_ref      180,297       21,863     23,064     33      9,081       541.7   0       0
-ids_mci      196,493       26,834     25,932     0       0           1330.2  0       0
+ids_mci      195,850       26,834     25,850     0       0           1327.3  0       0
 ids_ipr      58,576        5,620      7,219      16      4,403       1279.8  0       0
 ids_dbf      87,706        9,392      10,687     84      23,116      560.1   0       0
 ids_axi      75,503        12,163     10,001     6       1,651       261.7   0       0
 ids_ent_mux  7,258         0          722        0       0           1565.0  0       0
-ids_top      1,223,319     146,273    154,661    182     49,414      190.5   0       0
+ids_top      1,213,843     146,273    154,186    182     49,414      191.5   0       0
 ===========  ============  =========  =========  ======  ==========  ======  ======  =========
 
 The small build is listed below.
@@ -219,7 +223,7 @@ with a large load, which leaves 264.8 ps of slack in the banked tag stage
 No path of either build misses 3.0 ns before placement. The worst path of the
 large build's whole design is the CABAC loop, from the engine's result
 register (``u_engine.rsp_bin1``) through ``ids_ent_mux`` to the bit window
-registers of ``ids_bsr``, with 190.5 ps of slack. The twenty worst paths of
+registers of ``ids_bsr``, with 191.5 ps of slack. The twenty worst paths of
 the large build all take this loop, which is the first path to watch once
 wires are placed. In the unit run of ``ids_cabac`` the same path ends at
 ``bits.advance`` with 167.0 ps against the port budget. The netlists before
@@ -804,7 +808,7 @@ register header ``include/ids_regs.h`` is in no set, because no RTL file
 includes it. The check writes each set to ``build/gls/inputs/`` and a table to
 ``build/gls/revisions.txt``, printed at the end of the run, which gives for
 each netlist its revision, its status and the rule it passed
-(``unit inputs, 34 unchanged`` or ``glue inputs, 145 unchanged``) or the
+(``unit inputs, 34 unchanged`` or ``glue inputs, 148 unchanged``) or the
 reason it is stale, with the revision of the run itself.
 
 The first run builds the top-level testbench with Verilator around the
@@ -910,79 +914,81 @@ GLS_MEMORY      none                          virtual memory cap of each
 7.3 Results
 -----------
 
-Every netlist was made by ``make synth BUILDS=large`` on revision
-``0419c04``. Every unit was synthesized again, because ``syn/sta.tcl`` had
-changed after each earlier netlist was made, and the RTL of ``ids_cmd`` and
-``ids_dbf`` had changed as well. The netlists of ``ids_axi``,
-``ids_ent_mux``, ``ids_ipr``, ``ids_itq``, ``ids_mci`` and ``ids_ref`` are
-byte for byte those of their earlier runs (``cmp``), as expected where only
-``syn/sta.tcl`` changed. The whole netlist has 1,223,319 cells, 146,273
-flip-flops and 182 macros. The check of section 7.1 (``make gls-netlists``),
-run on revision ``0419c04``, passed every netlist by the rule listed below,
-with every file of its input set equal to that of the recorded revision.
+The netlists were made by ``make synth BUILDS=large`` on a clean tree that
+was moved forward to newer revisions during the run, so each unit's revision
+is the one checked out when its synthesis started. The netlists of revision ``0419c04``
+were all stale, because ``Makefile`` and ``syn/orfs/config.mk`` are in every
+input set and had changed (the register header lint and the clock tree
+setting of the layout), and the RTL of ``ids_cmd``, ``ids_mbp`` and
+``ids_mci_seq`` had changed as well. Every unit was therefore synthesized
+again, and ``ids_bsr`` and ``ids_itq`` once more on revision ``1c0e7f7``
+after the changes of ``ids_bsr_nal`` and ``ids_itq_idct8``. ``ids_top`` was
+stitched again on that revision. The whole netlist has 1,213,843 cells,
+146,273 flip-flops and 182 macros. The check of section 7.1
+(``make gls-netlists``), run on revision ``1c0e7f7``, passed every netlist
+by the rule listed below, with every file of its input set equal to that of
+revision ``1c0e7f7``.
 
 ===========  ========  ======  =========  ===========
 Netlist      Revision  Status  Input set  Files
 ===========  ========  ======  =========  ===========
-ids_top      0419c04   ok      glue       145
-ids_axi      0419c04   ok      unit       34
-ids_bsr      0419c04   ok      unit       39
-ids_cabac    0419c04   ok      unit       43
-ids_cavlc    0419c04   ok      unit       41
-ids_cmd      0419c04   ok      unit       34
-ids_dbf      0419c04   ok      unit       40
-ids_ent_mux  0419c04   ok      unit       29
-ids_ipr      0419c04   ok      unit       34
-ids_itq      0419c04   ok      unit       38
-ids_mbp      0419c04   ok      unit       43
-ids_mci      0419c04   ok      unit       39
-ids_ref      0419c04   ok      unit       37
+ids_top      1c0e7f7   ok      glue       148
+ids_axi      0145b36   ok      unit       34
+ids_bsr      1c0e7f7   ok      unit       39
+ids_cabac    2d48877   ok      unit       43
+ids_cavlc    a321baf   ok      unit       41
+ids_cmd      2d48877   ok      unit       34
+ids_dbf      a321baf   ok      unit       40
+ids_ent_mux  0145b36   ok      unit       29
+ids_ipr      0145b36   ok      unit       34
+ids_itq      1c0e7f7   ok      unit       41
+ids_mbp      2d48877   ok      unit       43
+ids_mci      2d48877   ok      unit       39
+ids_ref      2d48877   ok      unit       37
 ===========  ========  ======  =========  ===========
 
-``make gls`` has not passed on these netlists. ``make gls-top`` was run on
-revision ``0419c04`` with ``GLS_JOBS=2``, beside four layout runs and other
-builds. Its cell check proved the 64 combinational cell types of the
-netlists equal to their models and compared the flip-flop ``DFFHQx4`` with
-its model, and the port renaming passed. After 32 minutes, with eight of the
-eleven blocks verilated, the machine ran out of memory and the kernel killed
-the Verilator process of ``ids_mbp`` (2.9 GiB), so the build failed and no
-test was run. The Icarus compile was not started. It needs about 12.1 GiB,
-and beside the layout runs the memory available stayed between 2 and 9 GiB
-wherever it was sampled, against the 14 GiB the run was to start with. Both
-runs are therefore still open on this revision.
+Revision ``734b577`` changed the grouping of ``make test`` in ``Makefile``,
+which is in every input set, so the check calls every netlist stale there.
+It changed no file under ``rtl/`` or ``syn/``, and the netlists were not
+made again for it.
 
-The runs below were made on earlier netlists, whose RTL is that of revision
-``9663903``, before the changes of ``ids_cmd_fetch``, ``ids_dbf`` and
-``ids_dbf_emit``. ``make gls`` passed on them with Verilator 5.052 and Icarus
-Verilog 13, on revision ``f447c9f`` with uncommitted changes to the
-documents, in 9 min 10 s with both models built before by its own targets.
-``make gls-top`` passed again on revision ``7e62274`` (same row, 23,151
-cycles, every picture equal) in 29 min 58 s, 23 min 33 s of it for the
-hierarchical build, with a largest process of 2.9 GiB.
+The runs on these netlists are listed below. Each was run on revision
+``1c0e7f7`` with Verilator 5.052 and Icarus Verilog 13, under ``nice`` beside
+layout runs and other builds, and its time is the wall time of the make
+target.
 
-The Verilator run decoded ``ippp-ref1`` (six CAVLC pictures of 64x64, one I
-and five P, 96 macroblocks) in 23,151 cycles and 296 s of simulation, and
-every picture was equal to ffmpeg's decode byte for byte. The RTL harness of
-``make test-top``, run on revision ``f447c9f``, took the same 23,151 cycles on
-the same row, with the same cycles per macroblock, reference bytes and read
-occupancy. The model was built at ``-O0`` with three blocks at once
-(``GLS_JOBS=3``) in about 36 minutes: the cell check and the port renaming in
-about a minute, a planning run of seconds, and 34 min 25 s to verilate and
-compile the blocks and the top level, which wrote 458 MB of C++. The largest
-Verilator or compiler process peaked at 2.9 GiB (3,043,816 KiB), and the
-three block runs held up to about 6.5 GiB together at the times they were
-read (``ps``). The model held about 72 MiB while it ran. The cell check proved
-the 64 combinational cell types of the netlists equal to their models and
-compared the flip-flop ``DFFHQx4`` with its model.
+=============  ==========================  ======  ==============================
+Make target    Run                         Result  Wall time
+=============  ==========================  ======  ==============================
+``gls-top``    ``ippp-ref1`` in Verilator  pass    52 min 17 s, 35 min 46 s build
+``gls-reset``  reset from X in Icarus      pass    24 min 11 s, 19 min 23 s build
+=============  ==========================  ======  ==============================
 
-The Icarus run passed alone (``make gls-reset``) and again in ``make gls``,
-which reused its compiled design. Icarus Verilog 13 compiled the whole
-netlist with the cell models in 3 min 29 s with a peak of 12.1 GiB
-(12,671,072 KiB), about 10 KiB per cell as the unit netlists predicted. The
-simulation took 3 min 5 s and 2 min 57 s and 4.4 GiB, nearly all of it to
-load the design. Every control output was 0 at every sample of the reset from
-the first one, and 0 or 1 in the 64 cycles after it, with ``m_axi_bready``
-and ``m_axi_rready`` at 1 and the others at 0.
+The two targets were run on their own rather than by ``make gls``, so that
+the layout runs were held back only for the Icarus run, which started while
+the Verilator model was simulating. ``make gls-top`` built the model with
+``GLS_JOBS=2`` at ``-O0``. Its cell check proved the 65 combinational
+cell types of the netlists equal to their models and compared the flip-flop
+``DFFHQx4`` with its model, and the port renaming changed 617 ports of the
+twelve units. The largest Verilator or compiler process peaked at 2.9 GiB
+(3,044,160 KiB). The model then decoded ``ippp-ref1`` (six CAVLC pictures of
+64x64, one I and five P, 96 macroblocks) in 23,151 cycles and 907 s of
+simulation, with about 73 MiB resident, and every picture was equal to ffmpeg's
+decode byte for byte. It took 240.3 cycles per macroblock (I 280.8, P 231.7),
+192.0 reference bytes per inter macroblock and a mean read occupancy of 4.04.
+The RTL harness was not run on this revision for comparison. On revision
+``f447c9f`` it took the same 23,151 cycles on this row.
+
+``make gls-reset`` was started with 21 GiB available, and no new layout run
+was started until it ended. Icarus Verilog compiled the whole netlist with the cell models in
+19 min 23 s with a peak of 12.1 GiB (12,663,220 KiB), and the simulation took
+2 min 13 s and 4.4 GiB, nearly all of it to load the design. Every control
+output was 0 at every sample of the reset from the first one, and 0 or 1 in
+the 64 cycles after it. In the four cycles after reset that the testbench
+prints, ``m_axi_bready`` and ``m_axi_rready`` were 1 and the others 0.
+
+Both runs had passed before on netlists of the RTL of revision ``9663903``,
+where Icarus compiled the netlist in 3 min 29 s on a quieter machine.
 
 The compile cost of single unit netlists, measured by ``make gls-cost`` with
 ``GLS_COST_TOOLS="verilator verilator-models icarus"`` on the netlists of

@@ -1842,10 +1842,11 @@ Each line gives the reason.
        dominates where blocks carry few coefficients.
    * - Timing closure
      - ``make synth`` meets 3.0 ns before placement in every unit run and in
-       both whole designs (large build +190.5 ps on revision ``0419c04``,
-       small build +264.8 ps on revision ``02117a5``, implementation
-       document, section 3). The later changes of ``ids_cmd``, ``ids_mbp``
-       and ``ids_mci_seq`` have not been synthesized. ``make pnr`` does not
+       both whole designs (large build +191.5 ps, stitched on revision
+       ``1c0e7f7``, small build +264.8 ps on revision ``02117a5``,
+       implementation document, section 3). The small build has not been
+       synthesized since the changes of ``ids_cmd``, ``ids_mbp``,
+       ``ids_mci_seq``, ``ids_bsr_nal`` and ``ids_itq_idct8``. ``make pnr`` does not
        pass. Of its 88 blocks, ``spill_path_small`` (+116.6 ps worst setup at
        the slow corner), ``ref_small``, ``ref_tag_small`` and ``ref_tag_bank_small``
        pass with the present flow configuration (section 5.4 of the implementation
@@ -1862,17 +1863,16 @@ Each line gives the reason.
      - ``make gls`` (implementation document, section 7) simulates the
        whole large-build netlist outside CI: ``ippp-ref1`` in Verilator,
        compared with ffmpeg's decode byte for byte, and the reset from
-       unknown values in Icarus with the platform's cell models. Every
-       netlist was synthesized again on revision ``0419c04`` and passes the
-       check of section 7.1 of that document, under which a netlist is
-       stale only when a file its synthesis reads has changed. ``make gls``
-       has not passed on these netlists. The Verilator build of
-       ``make gls-top`` failed when the machine ran out of memory beside the
-       layout runs and the kernel killed one of its Verilator processes, and
-       the Icarus compile, which needs about 12.1 GiB, was not started
-       because that much memory was not free. Both runs passed on netlists
-       of the RTL of revision ``9663903``, before the changes of ``ids_cmd``
-       and ``ids_dbf``, which are therefore not yet covered at gate level. ``make gls`` runs one top-level test only, on the large
+       unknown values in Icarus with the platform's cell models. Every unit
+       was synthesized again for the RTL of revision ``1c0e7f7``, and every
+       netlist passes the check of section 7.1 of that document on that
+       revision. ``make gls-top`` passed on revision ``1c0e7f7`` (23,151
+       cycles, every picture equal, 52 min 17 s) and ``make gls-reset``
+       passed on it (every control output known after reset, 24 min 11 s),
+       so ``make gls`` passes on these netlists. At revision ``734b577`` the check calls
+       every netlist stale, because ``Makefile``, which is in every input
+       set, changed in its ``make test`` grouping, and the netlists were not
+       made again for it. ``make gls`` runs one top-level test only, on the large
        build, before placement and with zero delays, and the Verilator run
        simulates each cell as its liberty function, proved equal to the
        cell models for the combinational cells the netlist uses and

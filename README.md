@@ -73,9 +73,9 @@ says otherwise.
 
 Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
 of the design (`make pnr`) has passed on 4 of its 88 blocks with the present
-flow (section Layout below); `make gls` has not passed on the netlists of this
-revision, and `make synth` has not run since the last changes of `ids_cmd`,
-`ids_mbp` and `ids_mci_seq`; in a damaged stream the block does not end a NAL
+flow (section Layout below); `make synth` has not run on the small build
+since the last changes of `ids_cmd`, `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal`
+and `ids_itq_idct8`; in a damaged stream the block does not end a NAL
 unit at a 0x000000 sequence as Annex B.2 gives; CI takes more processor time
 than its aim of about 120 minutes, and its wall time is above the aim of half
 an hour. A release needs every block laid out and the synthesis and
@@ -109,10 +109,10 @@ measured alone.
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
 | Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,094,626 cells, 142,666 flops, 160 macros; revision `02117a5` | `make synth` |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +190.5 ps, worst path the CABAC engine to bit window loop; 1,223,319 cells, 146,273 flops, 182 macros; revision `0419c04` | `make synth` |
-| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; large build on revision `0419c04`, small build on revision `02117a5`; the later changes of `ids_cmd`, `ids_mbp` and `ids_mci_seq` not synthesized | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +191.5 ps, worst path the CABAC engine to bit window loop; 1,213,843 cells, 146,273 flops, 182 macros; stitched on revision `1c0e7f7` from unit netlists of revisions `2d48877` to `1c0e7f7` with the RTL of `1c0e7f7` | `make synth` |
+| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; large build with the RTL of revision `1c0e7f7`, small build on revision `02117a5`, before the later changes of `ids_cmd`, `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8` | `make synth` |
 | Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 4 of 88 pass with the present flow (`spill_path_small` +116.6 ps, `ref_small`, `ref_tag_small`, `ref_tag_bank_small`); 5 passed with the earlier clock tree setting and are stale; the rest not run (table in section Layout) | `make pnr` |
-| Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | not passed on the netlists of revision `0419c04`, which pass the per-netlist input check: the Verilator build ran out of memory beside the layout runs and the Icarus compile (12.1 GiB) was not started; earlier pass, 23,151 cycles, the RTL's count, on netlists of the RTL of revision `9663903`, before the `ids_cmd` and `ids_dbf` changes | `make gls` |
+| Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | pass on the netlists of the RTL of revision `1c0e7f7`, each passing the per-netlist input check on that revision: 23,151 cycles, every picture equal (`gls-top`, 52 min 17 s); every control output 0 in reset and known after it (`gls-reset`, 24 min 11 s); the check calls them stale at revision `734b577`, whose `Makefile` change (the `make test` grouping) is in every input set | `make gls-top`, `make gls-reset` |
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
 The sets below were run by the make targets named, in the CI run of revision

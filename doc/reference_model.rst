@@ -280,7 +280,8 @@ the testbenches and the driver ``build/model/ids_model``.
 7. Comparison With ffmpeg
 =========================
 
-``make model-check`` builds the model, generates streams with ffmpeg's libx264
+``make model-check`` reads the model driver of the stream generator's build
+(``build/streamgen/model/ids_model``), generates streams with ffmpeg's libx264
 from lavfi sources into ``build/model/streams``, decodes each with ffmpeg to
 yuv420p and with the model, and compares the two byte for byte. A failing
 stream is reported with its first differing frame (in output order) and the

@@ -1971,20 +1971,16 @@ Each line gives the reason.
        pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
        for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - CI processor time
-     - One ``.ci/run`` of revision ``2ee8fcd`` took 216 processor-minutes of
-       its targets and 50 minutes of wall time on eight cores beside three
-       layout runs, up from 174 and 37 on revision ``265271f`` with the 27
-       top-level rows and two rate targets added since (section 11.3). Two
-       cores would need close to two hours, at the limit of a CI run. The
-       wall time is above the customer requirements' aim of half an hour
-       for the full CI run. On revision ``26c4e09`` the unit test groups and
-       ``model-check`` of ``make test`` took 1,628 processor seconds against
-       2,405 in that run, and the whole ``make test`` passed in 8,327
-       processor seconds and 7,219 seconds of wall time with two jobs under a
-       lighter load. The top-level group with the harness builds took 6,602
-       of them (section 11.4), so the aim of about 120 processor-minutes
-       for all six targets is not met after three attempts, and changes to
-       the builds and runners alone cannot meet it.
+     - One ``.ci/run`` of revision ``734b577`` took 159 processor-minutes of
+       its targets and 33 minutes of wall time on eight cores beside layout
+       and gate-level runs (section 11.3), down from 216 and 50 on revision
+       ``2ee8fcd``. Two cores would need about 80 minutes plus the package
+       installation. The aim of about 120 processor-minutes for all six
+       targets is not met after three attempts, and the wall time is above
+       the customer requirements' aim of half an hour for the full CI run.
+       The top-level group with the harness builds takes about 110
+       processor-minutes (section 11.4), so changes to the builds and
+       runners alone cannot meet the aim.
    * - Coverage run
      - ``make coverage`` measures the unit tests, the default set and the 26
        rows of ``dv/coverage/top_runs.txt`` only (section 10). The other
@@ -2813,12 +2809,12 @@ i64-cavlc,i64-cavlc-small,ippp-ref1,ippp-ref3,slices,t8x8-on,cqm-custom,motion-e
 11.3 Whole run
 --------------
 
-One run of ``.ci/run`` on a clean clone of revision ``2ee8fcd`` (whose later
-commits change documents only), with an empty HOME, was made on the
-eight-core machine while three layout runs of two cores each ran beside it at
-a lower priority. Every target passed. The wall and processor times of each
-target are listed below, in seconds, with those of the earlier run of
-revision ``265271f``, which two layout runs shared.
+One run of ``.ci/run`` on a clean clone of revision ``734b577``, with an
+empty HOME, was made on the eight-core machine while two or three layout runs
+of two cores each and the gate-level runs of the implementation document
+(section 7) ran beside it at a lower priority. Every target passed. The wall
+and processor times of each target are listed below, in seconds, with those
+of the earlier run of revision ``2ee8fcd``, which three layout runs shared.
 
 .. list-table::
    :header-rows: 1
@@ -2831,57 +2827,56 @@ revision ``265271f``, which two layout runs shared.
      - Processor before
      - Result
    * - ``make lint``
+     - 88
+     - 88
      - 122
      - 109
-     - 111
-     - 104
      - pass, header check included
    * - ``make test``
+     - 1,424
+     - 8,309
      - 2,062
      - 11,262
-     - 1,516
-     - 8,979
-     - 21 of 21 target groups, 255 top-level rows (253 passed, 2 expected
-       failures)
+     - 19 of 19 target groups, 263 top-level rows (263 passed), 59 of 59
+       cover points
    * - ``make elab``
+     - 99
+     - 158
      - 140
      - 222
-     - 135
-     - 216
      - pass
    * - ``make formal``
+     - 183
+     - 187
      - 346
      - 328
-     - 276
-     - 279
      - 17 of 17 tasks
    * - ``make mutants``
+     - 147
+     - 738
      - 241
      - 1,003
-     - 157
-     - 808
      - 31 killed, 2 waived
    * - ``make coverage``
+     - 46
+     - 45
      - 57
      - 49
-     - 44
-     - 44
      - 98.4 % of lines, 97.4 % of branches
-   * - Whole run (wall time with the package installation)
-     - 2,977
+   * - Whole run (targets only)
+     - 1,987
+     - 9,525
+     - 2,968
      - 12,973
-     - --
-     - 10,430
      - pass
 
-The whole run took 50 minutes of wall time and 216 processor-minutes of its
-targets, against 37 and 174 before. Most of the increase is the 27 top-level
-rows and the two rate targets added since (error responses on stream reads
-and status writes, register checks, reset rows, the covers of findings 2, 4
-and 10, concealment QP and NAL unit rows) and the load of the layout runs
-beside it. On two cores the same work would take close to two hours, at the
-limit of a CI run, and the aim of about 120 processor-minutes is not met.
-Further savings that were not made:
+The whole run took 33 minutes of wall time and 159 processor-minutes of its
+targets, against 50 and 216 before, with eight framing rows added. The build
+changes of section 11.1 account for part of the drop and the lighter load
+beside the run for the rest, which the two runs cannot separate. On two cores
+the same work would take about 80 minutes plus the package installation, and
+the aim of about 120 processor-minutes is not met. Further savings that were
+not made:
 
 * Rows of ``test-top-cov`` that add no line, branch or cover point could
   move to the plain builds. Finding them needs the counts of each of its

@@ -72,23 +72,19 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
-of the design (`make pnr`) has passed on 4 of its 88 blocks with the present
-flow (section Layout below); `make synth` has not run on the small build
-since the last changes of `ids_cmd`, `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal`
-and `ids_itq_idct8`; in a damaged stream the block does not end a NAL
-unit at a 0x000000 sequence as Annex B.2 gives; CI takes more processor time
-than its aim of about 120 minutes, and its wall time is above the aim of half
-an hour. A release needs every block laid out and the synthesis and
-gate-level runs on its own revision.
+of the design (`make pnr`) has passed on PNRCOUNT blocks of `syn/blocks.txt`
+(section Layout below), and the others have not been laid out; `make synth`
+has not run on the small build since the last changes of `ids_cmd`,
+`ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8`; CI takes more
+processor time than its aim of about 120 minutes, and its wall time is above
+the aim of half an hour. A release needs every block laid out and the
+synthesis and gate-level runs on its own revision.
 The full list is in the Top-Level Verification document, section 8.
 
 ## Measured results
 
 The figures below were measured by the make targets named, in the CI run of
-revision `265271f` unless the row says otherwise. The RTL has changed since
-in `ids_cmd`, `ids_mbp` and `ids_mci_seq`; the CI run of revision `2ee8fcd`
-gave the same figures for `perf-large-qp22` and `perf-small-qp22`, and its
-other figures were not compared. The cycle figures use the harness's fixed
+revision `734b577` unless the row says otherwise. The cycle figures use the harness's fixed
 200-cycle memory latency on the throughput set (x264, IBBP, CABAC, 640x368
 with 920 macroblocks a picture, and 3840x64 or 1920x128 with 960), each stream
 measured alone.
@@ -100,9 +96,9 @@ measured alone.
 | Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.2 (96.8 / 99.6 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
 | Cycles per macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 600 | 504.8 / 485.6 / 454.0 | `make test-top-later` (`perf-small-qp*`) |
 | Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 483.0 / 468.1 / 451.0 | `make test-top-later` (`perf-small-1920-qp*`) |
-| Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 730.2 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
+| Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 736.9 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
 | Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 662.7 / 611.1 / 550.4 | `make test-top-later` (`perf-large-3840-qp*`) |
-| Reference bytes per inter macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 818.8 / 773.7 / 592.5 | `make test-top-later` (`perf-small-qp*`) |
+| Reference bytes per inter macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 826.3 / 773.7 / 592.5 | `make test-top-later` (`perf-small-qp*`) |
 | Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 669.0 / 681.9 / 641.6 | `make test-top-later` (`perf-small-1920-qp*`) |
 | Spill bytes per macroblock, small build, 640x368 / 1920x128 | none set | 1,010.1 / 924.0 | `make test-top-later` (`perf-small-*`) |
 | Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.61 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
@@ -116,12 +112,12 @@ measured alone.
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
 The sets below were run by the make targets named, in the CI run of revision
-`2ee8fcd`.
+`734b577`.
 
 | Set | Result | Make target |
 |---|---|---|
-| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (80), and the top-level sets | 19 of 19 target groups pass | `make test` |
-| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 255 rows: 253 passed, 0 failed, 2 expected failures (`sg-nal-zero-run` on both builds), 59 of 59 cover points. Both rows pass on a later revision, whose start code scan ends a NAL unit at 0x000000, and the known-issues list holds no row. That revision was run on 138 rows of the three sets, not on the whole of `make test` | `make test` (`test-top-cov`, `test-top-rest`) |
+| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (91), and the top-level sets | 19 of 19 target groups pass | `make test` |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, byte-stream framing (trailing zeros, filler and ignored NAL units, emulation prevention bytes), slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 263 rows: 263 passed, 0 failed, no expected failure, 59 of 59 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers, slice sequencer markers) | 17 of 17 tasks pass | `make formal` |
 | Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 59 of 59 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, both proved by `make mutant-proofs`), 0 failed | `make mutants` |
@@ -281,20 +277,19 @@ without counts, and fails when a test fails, a cover point is missed, or a
 unit below 90 percent of its lines or branches is not a known issue. The C++
 builds go through ccache (`build/ccache`).
 
-One CI run of revision `2ee8fcd` (later commits change documents only) on a
-clean clone with an empty HOME, on eight cores beside three layout runs,
-passed every target in 50 minutes of wall time and 216 processor-minutes of
-its targets (user and system): 188 for `make test`, 17 for `make mutants`
-and under 6 for each of the others. The harness model is compiled at `-O2`,
-`make elab` runs both builds side by side, and `make mutants` does not repeat
-the unmutated tests that `make test` passed. On two cores the run would take
-close to two hours, at the limit of a CI run and well above the aim of about
-120 processor-minutes. On revision `26c4e09` `make test` passed with two
-jobs in 139 processor-minutes and 120 minutes of wall time under a lighter
-load. Its unit test groups and model check took 27 processor-minutes
-against 40 in that run, and the top-level rows with the four harness builds
-110, so the aim cannot be met by the builds and runners alone (Top-Level
-Verification, sections 8 and 11).
+One CI run of revision `734b577` on a clean clone with an empty HOME, on
+eight cores beside two or three layout runs and a gate-level run, passed
+every target in 33 minutes of wall time and 159 processor-minutes of its
+targets (user and system): 138 for `make test`, 12 for `make mutants` and
+under 4 for each of the others. The harness model is compiled at `-O2`,
+`make elab` runs both builds side by side, each unit testbench build shares
+one compiled Verilator runtime through ccache, the reference model is built
+once, and `make mutants` does not repeat the unmutated tests that `make test`
+passed. On two cores the run would take about 80 processor-bound minutes
+plus the package installation, within the limit of a CI run but above the
+aim of about 120 processor-minutes. The top-level rows with the four harness
+builds take about 110 processor-minutes of it, so the aim cannot be met by
+the builds and runners alone (Top-Level Verification, sections 8 and 11).
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
 `make pnr` (layout of the blocks of `syn/blocks.txt`), `make gls` and

@@ -303,8 +303,8 @@ the entropy context store (store 1) that carries record row 0. Their
 known-issues entries were removed on revision ``f08c31b``, after
 ``ids_mbp`` began to write store entries for the pairs concealed after the
 last slice of a picture (revision ``28eaad1``). The three ``-s4`` runs are
-rows of the full set. All four passed in the CI run of section 11.3
-(revision ``265271f``). On revision ``2de2d6b`` the row
+rows of the full set. All four passed in the CI run of revision
+``265271f``. On revision ``2de2d6b`` the row
 ``spill-err-rw-1920`` was run again on its small build, at its own
 seed 3 (``dv/tests/run_top.sh --set default --only spill-err-rw-1920``) and
 at the harness's default seed 1 (the same with ``--seeds 1``), and passed
@@ -787,8 +787,7 @@ field pair, drawn at random for every pair past the first column.
 
 The figures of the full-width throughput streams are listed below. They
 were measured by ``make test`` (``test-top-rest``, which runs the rows of
-``make test-top-later``) in the CI run of section 11.3, on revision
-``265271f``, whose RTL and tests are those of this revision. Cycles are per
+``make test-top-later``) in the CI run of revision ``265271f``. Cycles are per
 macroblock, overall and per picture type, bytes per inter macroblock for
 reference reads and per macroblock for spill traffic, and occupancy is the
 mean number of outstanding reads.
@@ -1944,12 +1943,12 @@ Each line gives the reason.
        only rows on both builds at seeds 3 to 6, the other seven on the
        large build at seeds 3 to 6, and the three with a small build twin at
        seeds 2 to 6).
-       The 13 throughput rows with B pictures ran at seeds 2 to 6 on this
-       revision's RTL (the harness of ``make test`` of the CI run of section
-       11.3): 65 runs, all passed, with at most 134.5 cycles per macroblock
+       The 13 throughput rows with B pictures ran at seeds 2 to 6 on the RTL
+       of revision ``2ee8fcd`` (the harness of ``make test`` of its CI
+       run): 65 runs, all passed, with at most 134.5 cycles per macroblock
        in the large build, 506.4 in the small build and 818.9 reference
        bytes per inter macroblock. The 141 runs of the first part and the
-       179 of the second were not repeated on this revision.
+       179 of the second were not repeated on a later revision.
    * - Co-located bursts
      - ``ids_mbp`` reads and writes one 128-byte record per burst, not the
        long bursts covering several macroblocks that the read budget assumes.
@@ -2767,7 +2766,7 @@ the revision before these changes, each "after" figure this revision.
    * - ``make elab``, both builds
      - 512
      - 480
-     - before: the CI run of section 11.3. After: both at once, 922 seconds
+     - before: one build after the other. After: both at once, 922 seconds
        of wall time under the load above
    * - ``make mutants``, unit ``ids_ref`` (``base-ref``, ``M10``, ``M25``,
        ``M34``, ``M36``)
@@ -2895,7 +2894,7 @@ not made:
 11.4 Where the time goes
 ------------------------
 
-The processor time of ``make test`` in the run of section 11.3 splits as
+The processor time of ``make test`` in the CI run of revision ``2ee8fcd`` splits as
 follows. The shares were measured one at a time on the shared eight-core
 machine under a load average of 16 to 20 from other work, in processor
 seconds (user and system).
@@ -2949,7 +2948,7 @@ machine by a quarter or more, as the top-level group shows.
 
 The changes listed last in section 11.1 were measured as a whole, by the
 groups of ``nice -n 19 make test JOBS=2`` of revision ``26c4e09`` against
-those of the run of section 11.3 (eight jobs). The load differed between the two runs,
+those of the CI run of revision ``2ee8fcd`` (eight jobs). The load differed between the two runs,
 so a difference of a few seconds in a group says little. Every group listed
 passed.
 
@@ -3015,11 +3014,11 @@ passes and the 2 expected failures of ``dv/tests/known_issues.txt``
 (``sg-nal-zero-run`` and ``sg-nal-zero-run-small``), with 59 of 59 cover
 points in ``test-top-cov``. It took 7,219 seconds of wall time and 8,327
 processor seconds (7,934 user and 393 system) under ``nice -n 19`` with two
-jobs beside layout runs, against 2,062 and 11,262 in the run of section
-11.3 on eight cores. The top-level group (``streams-check``,
+jobs beside layout runs, against 2,062 and 11,262 in the CI run of revision
+``2ee8fcd`` on eight cores. The top-level group (``streams-check``,
 ``test-top-cov``, ``test-top-rest`` and now the four harness builds) took
-6,602 of them. Its rows, streams, seeds and harness flags are those of
-section 11.3, so its share of the difference comes from the load.
+6,602 of them. Its rows, streams, seeds and harness flags are those of that
+run, so its share of the difference comes from the load.
 
 Further savings that were not tried: ``-O3`` or profile-guided compilation
 of the harness model, splitting the model's large functions

@@ -1318,3 +1318,93 @@ The cases that hold are listed below.
        ``ids_cmd_chk`` checks that no error count reaches the counter stage
        in that cycle.
      - ``registers-reset1``, ``reset-hard-edge`` and ``reset-edge-trunc``
+
+11. Review of the NAL unit end and the divided 8x8 transform
+============================================================
+
+Two changes were reviewed by a reviewer who had no part in them: the NAL
+scanner of ``ids_bsr``, which now ends a NAL unit at 0x000000 as well as at a
+start code prefix (Annex B.2 of the standard), and the division of
+``ids_itq_idct8`` into the transform control and three buffer modules
+(``ids_itq_idct8_coll``, ``ids_itq_idct8_rowbuf`` and
+``ids_itq_idct8_outbuf``, Architecture document, section 4.11). The reviewer
+read the RTL of both changes and of the old ``ids_itq_idct8``, the window
+control of ``ids_bsr``, the NAL splitter of the reference model, the NAL
+paragraph of the Interface Specification, and the constraints file. The
+bodies of ``ids_itq_idct8_1d`` and ``ids_bsr_dma`` and the bsr unit
+testbench were not read. Three probes were run in copies that were not kept.
+The old and the new ``ids_itq_idct8`` ran side by side in Verilator for
+300,000 cycles in each build with random inputs and output stalls and one
+reset, and gave no difference in 118,000 (large) and 94,000 (small) outputs,
+while a copy with one read index changed differed after 25 cycles. A bench of
+``ids_bsr_nal`` alone ran seven byte sequences with and without random stalls
+(a unit ended by three zeros, an emulation prevention byte before the end and
+before a zero, a stream that ends inside a zero run, cabac_zero_words, and a
+stray byte after the end) and gave the expected bytes in each. The unit tests
+``make test-bsr`` and ``make test-itq`` passed in a fresh clone. No
+equivalence proof, synthesis or layout was run for the review.
+
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - N1
+     - The scanner counts a NAL header byte of 0x00 towards the zero run,
+       the model does not. ``00 00 01 00 00 00 01 65 80`` gives a type-0
+       unit and the type-5 unit in the block and the type-5 unit alone in
+       the model. The block skips type 0 without an error flag, so the ports
+       show no difference. The old scanner did the same.
+     - low
+     - None. The Interface Specification does not define a NAL unit whose
+       header byte is zero, which the standard forbids
+       (forbidden_zero_bit and nal_unit_type 0 together).
+     - the review's scanner bench
+     - open
+   * - N2
+     - The reads of the collect and output buffers have no register, so the
+       paths from the transform control's counters through a buffer's read
+       multiplexer back into the transform control cross two or three
+       layout blocks. Each block times its share against the 600 ps port
+       budget, and no layout run times the whole path.
+     - low
+     - None. The whole-design run of ``make synth`` times these paths before
+       placement, and the large build meets 3.0 ns with +191.5 ps on revision
+       ``1c0e7f7`` (Implementation document, sections 3 and 5.5).
+     - ``make synth``
+     - open
+   * - N3
+     - The raster and step selection of the collect buffer is now built
+       once per buffer ahead of the buffer selection, where the old module
+       built it once after it. The function is the same, the area likely
+       larger.
+     - low
+     - None.
+     - --
+     - open
+   * - N4
+     - The I_PCM and field flags of a collect buffer (``pcm_q``,
+       ``field_q``) are not reset. They only choose the read order, and
+       every read waits for the buffer's full flag, which is reset, as in the
+       old module.
+     - low
+     - None.
+     - --
+     - open
+   * - N5
+     - The NAL splitter of the bsr unit testbench changed in the same commit
+       as the scanner, so the unit test is not an independent check of the
+       new rule.
+     - low
+     - The top-level rows ``sg-nal-zero-run`` and ``sg-nal-zero-run-small``
+       compare the block with the reference model, whose splitter was
+       written from the specification before the change.
+     - ``sg-nal-zero-run``, ``sg-nal-zero-run-small``
+     - closed

@@ -1363,9 +1363,9 @@ The findings are listed below.
        the model. The block skips type 0 without an error flag, so the ports
        show no difference. The old scanner did the same.
      - low
-     - None. The Interface Specification does not define a NAL unit whose
-       header byte is zero, which the standard forbids
-       (forbidden_zero_bit and nal_unit_type 0 together).
+     - None. A header byte of zero is nal_unit_type 0, which the standard
+       leaves unspecified and the block ignores, and the Interface
+       Specification does not define its end.
      - the review's scanner bench
      - open
    * - N2

@@ -674,29 +674,67 @@ in ``cabac_loop_large``). The runs of revision ``9663903`` took 27 minutes
 (``ref_tag_bank_small``) to two hours (``cabac_loop_large``) beside other
 work, and ``ref_tag_bank_large`` 2 hours 26 minutes with four blocks at once.
 
-The runs below used the present configuration, in a clone of revision
-``7ecc4ea``, whose RTL of these blocks is that of this revision.
+The runs below used the present configuration, each in a clone of the
+revision given. The summary of this revision finds the sources and flow files
+of each unchanged since its run.
 
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
 Block                   Build  Revision  Cells   WC setup  WC hold  BC setup  BC hold  Reset  Open  DRC  Result
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
+``cabac_loop_large``    large  1c0e7f7   18,873  +118.8    +14.4    +1,274.2  +4.8     +44    0     0    pass
 ``spill_path_small``    small  7ecc4ea   11,350  +116.6    +22.0    +1,264.0  +4.9     +70    0     0    pass
+``bsr_dma``             both   1c0e7f7   4,467   +1,632.5  +18.0    +2,003.8  +3.7     +33    0     0    pass
+``cabac_coef``          both   8103cf3   14,576  +1,177.2  +22.6    +1,655.6  +5.5     +39    0     0    pass
+``cabac_ctl``           both   8103cf3   17,904  +1,053.7  +13.3    +1,522.0  +4.2     +35    0     0    pass
+``cabac_init``          both   8103cf3   9,763   +1,585.6  +27.4    +2,232.2  +4.7     +34    0     0    pass
+``cabac_large``         large  8103cf3   4,222   +78.0     +28.0    +937.5    +6.5     +25    0     0    pass
+``cabac_small``         small  8103cf3   2,955   +316.2    +37.1    +1,056.9  +5.7     +29    0     0    pass
+``ent_mux``             both   8103cf3   11,352  +504.8    +50.0    +1,083.2  +50.0    --     0     0    pass
+``itq_idct8_large``     large  1c0e7f7   5,682   +1,358.3  +43.8    +1,566.2  +4.8     +34    0     0    pass
+``itq_idct8_small``     small  1c0e7f7   3,762   +1,366.8  +40.1    +1,568.1  +5.1     +32    0     0    pass
+``itq_lane_large``      large  1c0e7f7   3,787   +632.5    +59.6    +1,202.3  +5.0     --     0     0    pass
+``itq_rowbuf_large``    large  1c0e7f7   7,839   +1,076.1  +31.5    +1,387.0  +7.4     --     0     0    pass
+``itq_rowbuf_small``    small  1c0e7f7   7,141   +965.0    +60.3    +1,350.5  +5.1     --     0     0    pass
+``mci``                 both   a321baf   0       +1,750.0  +50.0    +1,750.0  +50.0    --     0     0    pass
+``mci_filt_small``      small  a321baf   13,509  +742.9    +27.7    +1,185.9  +5.8     +12    0     0    pass
+``mci_wp_lane``         both   1c0e7f7   1,963   +1,136.7  +24.1    +1,747.0  +4.7     +12    0     0    pass
+``ref_large``           large  355b154   17,255  +1,249.5  +17.8    +1,683.1  +4.2     +33    0     0    pass
 ``ref_small``           small  7ecc4ea   7,496   +1,229.5  +23.1    +1,711.9  +4.7     +55    0     0    pass
-``ref_tag_small``       small  7ecc4ea   12,593  +634.1    +23.0    +1,214.0  +3.3     +10    0     0    pass
+``ref_tag_bank_large``  large  8103cf3   13,868  +744.4    +47.8    +1,273.5  +4.6     +28    0     0    pass
 ``ref_tag_bank_small``  small  7ecc4ea   4,110   +986.3    +44.9    +1,382.5  +4.9     +33    0     0    pass
+``ref_tag_large``       large  8103cf3   13,645  +619.2    +30.9    +1,227.0  +4.3     +16    0     0    pass
+``ref_tag_small``       small  7ecc4ea   12,593  +634.1    +23.0    +1,214.0  +3.3     +10    0     0    pass
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
 
-Each routed with no violation left, the ``clk`` pin included.
-``spill_path_small`` and ``ref_small`` took 43 and 54 minutes with up to three
-blocks at once beside other work. ``ref_tag_small``, which had failed twice
-with the earlier setting, passes at 40 %.
-``spill_path_small`` holds the path from the read response of ``ids_axi_rd``
-to the write enables of the deblocking line store macros of the small build.
+Each routed with no violation left, the ``clk`` pin included. With up to three
+blocks at once beside other work, a run took 4 minutes for ``mci``, 6 to 19
+minutes for a block under 8,000 cells, 34 to 48 minutes for one of 10,000 to
+19,000 cells and 62 minutes for ``ref_large``. ``ref_tag_small``,
+which had failed twice with the earlier setting, passes at 40 %.
 
-The other blocks of ``syn/blocks.txt`` have not been laid out with these
-constraints, so the summary fails on each of them. The figures of
-``cabac_coef`` were read with the summary of revision ``2376f81``, which found
-its RTL and flow files unchanged since ``9663903``.
+``cabac_loop_large`` holds the large build's worst path from end to end. The
+loop from the engine's result register (``u_cabac.rsp_bin1``) to the window
+registers of ``ids_bsr`` has +124.4 ps at the slow corner. The block's worst
+setup path (+118.8 ps) starts at ``u_cabac.u_mb.u_rec.res_start``, the
+residual start that the removed ``ids_cabac_mbrec`` forms, and ends at the
+candidate registers of ``ids_cabac_resid``, so its margin is against the
+600 ps input budget. ``spill_path_small`` holds the path from the read
+response of ``ids_axi_rd`` to the write enables of the deblocking line store
+macros of the small build. The lowest setup slack of the table, that of
+``cabac_large`` (+78.0 ps), runs from the context state read of the removed
+``ids_cabac_ctx`` (``u_ctx.req_state1``) through the engine to its advance
+output towards the removed ``ids_cabac_ctl`` (``u_ctl.eng_advance``), against
+the port budgets at both ends.
+
+``mci`` holds no cell after the flow. The own logic of ``ids_mci`` is the
+connections between its children, and the flow's repair removes the 154
+buffers of its synthesis. A first run of the small build's line, before the
+two lines were merged (section 5.3), stopped in the flow's metrics report
+after placement, whose slew-limit ratio is undefined in a design without a
+slew-checked net.
+
+The other 67 blocks of ``syn/blocks.txt`` have not been laid out, so
+``make pnr`` fails on each of them.
 
 5.5 What block layout leaves out
 --------------------------------

@@ -1846,18 +1846,12 @@ Each line gives the reason.
        implementation document, section 3). The small build has not been
        synthesized since the changes of ``ids_cmd``, ``ids_mbp``,
        ``ids_mci_seq``, ``ids_bsr_nal`` and ``ids_itq_idct8``. ``make pnr`` does not
-       pass. Of its 88 blocks, ``spill_path_small`` (+116.6 ps worst setup at
-       the slow corner), ``ref_small``, ``ref_tag_small`` and ``ref_tag_bank_small``
-       pass with the present flow configuration (section 5.4 of the implementation
-       document). Five more passed with the earlier clock tree setting, which
-       gave the clock root net a double-spacing rule, and are stale until
-       they run again. ``ref_tag_small`` had failed twice with that setting,
-       with two router spacing violations beside the ``clk`` pin, the fault
-       that the present setting removes. ``itq_idct8_large`` and
-       ``itq_idct8_small`` exceed the block size (about 50,000 cells) and
-       need their collect and transpose arrays moved into child modules.
-       The other blocks have not been laid out. No block has failed twice
-       with the present flow, so none is listed as a miss.
+       pass. 23 of its 90 blocks pass with the present flow configuration
+       (section 5.4 of the implementation document), among them both blocks
+       that hold a worst path of a whole-design run from end to end
+       (``cabac_loop_large`` +118.8 ps, ``spill_path_small`` +116.6 ps worst
+       setup at the slow corner). No block of the present list has failed
+       with the present flow. The other 67 blocks have not been laid out.
    * - Gate-level runs
      - ``make gls`` (implementation document, section 7) simulates the
        whole large-build netlist outside CI: ``ippp-ref1`` in Verilator,

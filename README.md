@@ -72,7 +72,7 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
-of the design (`make pnr`) has passed on PNRCOUNT blocks of `syn/blocks.txt`
+of the design (`make pnr`) has passed on 23 of its 90 blocks of `syn/blocks.txt`
 (section Layout below), and the others have not been laid out; `make synth`
 has not run on the small build since the last changes of `ids_cmd`,
 `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8`; CI takes more
@@ -107,7 +107,7 @@ measured alone.
 | Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,094,626 cells, 142,666 flops, 160 macros; revision `02117a5` | `make synth` |
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +191.5 ps, worst path the CABAC engine to bit window loop; 1,213,843 cells, 146,273 flops, 182 macros; stitched on revision `1c0e7f7` from unit netlists of revisions `2d48877` to `1c0e7f7` with the RTL of `1c0e7f7` | `make synth` |
 | Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; large build with the RTL of revision `1c0e7f7`, small build on revision `02117a5`, before the later changes of `ids_cmd`, `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8` | `make synth` |
-| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 4 of 88 pass with the present flow (`spill_path_small` +116.6 ps, `ref_small`, `ref_tag_small`, `ref_tag_bank_small`); 5 passed with the earlier clock tree setting and are stale; the rest not run (table in section Layout) | `make pnr` |
+| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 23 of 90 pass (lowest setup slack `cabac_large` +78.0 ps, `spill_path_small` +116.6 ps, `cabac_loop_large` +118.8 ps with the CABAC loop +124.4 ps); none of the present list has failed; the rest not run (table in section Layout) | `make pnr` |
 | Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | pass on the netlists of the RTL of revision `1c0e7f7`, each passing the per-netlist input check on that revision: 23,151 cycles, every picture equal (`gls-top`, 52 min 17 s); every control output 0 in reset and known after it (`gls-reset`, 24 min 11 s); the check calls them stale at revision `734b577`, whose `Makefile` change (the `make test` grouping) is in every input set | `make gls-top`, `make gls-reset` |
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
@@ -135,14 +135,12 @@ Paths between blocks are timed only by `make synth`, before placement, and no
 layout of the whole design has been made (implementation document, section
 5). The table lists every block with the figures of `make pnr-summary`; a
 result counts when every net is routed, the router reports no DRC violation
-and neither corner has negative setup or hold slack. The configuration now
-builds the clock tree without the double-spacing rule on its root net, which
-the pins beside the `clk` pin left no room for, so the results of runs with
-the earlier setting are marked stale and must be run again.
+and neither corner has negative setup or hold slack. A block marked "not run"
+has not been laid out yet.
 
 | Block | Build | Parameters | Cells | Result | Revision |
 |---|---|---|---|---|---|
-| `cabac_loop_large` | large | SMALL=0 | 18,871 | pass with the earlier clock tree setting; stale flow | `9663903` |
+| `cabac_loop_large` | large | SMALL=0 | 18,873 | pass | `1c0e7f7` |
 | `spill_path_small` | small | SMALL=1 | 11,350 | pass | `7ecc4ea` |
 | `axi_large` | large | SMALL=0 | -- | not run | -- |
 | `axi_small` | small | SMALL=1 | -- | not run | -- |
@@ -150,19 +148,19 @@ the earlier setting are marked stale and must be run again.
 | `axi_spill_small` | small | SMALL=1 | -- | not run | -- |
 | `axi_wr` | both | SMALL=0 | -- | not run | -- |
 | `bsr` | both | SMALL=0 | -- | not run | -- |
-| `bsr_dma` | both | SMALL=0 | -- | not run | -- |
+| `bsr_dma` | both | SMALL=0 | 4,467 | pass | `1c0e7f7` |
 | `bsr_list` | both | SMALL=0 | -- | not run | -- |
-| `cabac_coef` | both | SMALL=0 | 14,576 | pass with the earlier clock tree setting; stale flow | `9663903` |
-| `cabac_ctl` | both | SMALL=0 | -- | not run | -- |
+| `cabac_coef` | both | SMALL=0 | 14,576 | pass | `8103cf3` |
+| `cabac_ctl` | both | SMALL=0 | 17,904 | pass | `8103cf3` |
 | `cabac_ctx_large` | large | SMALL=0 | -- | not run | -- |
 | `cabac_ctx_small` | small | SMALL=1 | -- | not run | -- |
-| `cabac_init` | both | SMALL=0 | 9,763 | pass with the earlier clock tree setting; stale flow | `9663903` |
-| `cabac_large` | large | SMALL=0 | -- | not run | -- |
+| `cabac_init` | both | SMALL=0 | 9,763 | pass | `8103cf3` |
+| `cabac_large` | large | SMALL=0 | 4,222 | pass | `8103cf3` |
 | `cabac_mb_large` | large | SMALL=0 | -- | not run | -- |
 | `cabac_mb_small` | small | SMALL=1 | -- | not run | -- |
 | `cabac_resid_large` | large | SMALL=0 | -- | not run | -- |
 | `cabac_resid_small` | small | SMALL=1 | -- | not run | -- |
-| `cabac_small` | small | SMALL=1 | -- | not run | -- |
+| `cabac_small` | small | SMALL=1 | 2,955 | pass | `8103cf3` |
 | `cavlc` | both | - | -- | not run | -- |
 | `cmd_fetch_large` | large | SMALL=0 | -- | not run | -- |
 | `cmd_fetch_small` | small | SMALL=1 | -- | not run | -- |
@@ -170,38 +168,41 @@ the earlier setting are marked stale and must be run again.
 | `cmd_regs_large` | large | SMALL=0 | -- | not run | -- |
 | `cmd_regs_small` | small | SMALL=1 | -- | not run | -- |
 | `cmd_small` | small | SMALL=1 | -- | not run | -- |
+| `dbf` | both | SMALL=0 | -- | not run | -- |
 | `dbf_buf` | both | SMALL=0 | -- | not run | -- |
 | `dbf_edge_large` | large | SMALL=0 | -- | not run | -- |
 | `dbf_edge_small` | small | SMALL=1 | -- | not run | -- |
 | `dbf_emit` | both | SMALL=0 | -- | not run | -- |
-| `dbf_large` | large | SMALL=0 | -- | not run | -- |
-| `dbf_small` | small | SMALL=1 | -- | not run | -- |
 | `dbf_store_large` | large | SMALL=0 | -- | not run | -- |
 | `dbf_store_small` | small | SMALL=1 | -- | not run | -- |
-| `ent_mux` | both | - | 11,352 | pass with the earlier clock tree setting; stale flow | `9663903` |
+| `ent_mux` | both | - | 11,352 | pass | `8103cf3` |
 | `ipr_large` | large | SMALL=0 | -- | not run | -- |
 | `ipr_mbpred` | both | SMALL=0 | -- | not run | -- |
 | `ipr_nxn` | both | SMALL=0 | -- | not run | -- |
 | `ipr_small` | small | SMALL=1 | -- | not run | -- |
+| `itq` | both | SMALL=0 | -- | not run | -- |
 | `itq_buf` | both | SMALL=0 | -- | not run | -- |
+| `itq_coll_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_coll_small` | small | SMALL=1 | -- | not run | -- |
 | `itq_idct4` | both | SMALL=0 | -- | not run | -- |
 | `itq_idct8_1d` | both | - | -- | not run | -- |
-| `itq_idct8_large` | large | SMALL=0 | -- | not run | -- |
-| `itq_idct8_small` | small | SMALL=1 | -- | not run | -- |
-| `itq_lane_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_idct8_large` | large | SMALL=0 | 5,682 | pass | `1c0e7f7` |
+| `itq_idct8_small` | small | SMALL=1 | 3,762 | pass | `1c0e7f7` |
+| `itq_lane_large` | large | SMALL=0 | 3,787 | pass | `1c0e7f7` |
 | `itq_lane_small` | small | SMALL=1 | -- | not run | -- |
-| `itq_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_outbuf_large` | large | SMALL=0 | -- | not run | -- |
+| `itq_outbuf_small` | small | SMALL=1 | -- | not run | -- |
+| `itq_rowbuf_large` | large | SMALL=0 | 7,839 | pass | `1c0e7f7` |
+| `itq_rowbuf_small` | small | SMALL=1 | 7,141 | pass | `1c0e7f7` |
 | `itq_scale_large` | large | SMALL=0 | -- | not run | -- |
 | `itq_scale_small` | small | SMALL=1 | -- | not run | -- |
 | `itq_seq_large` | large | SMALL=0 | -- | not run | -- |
 | `itq_seq_small` | small | SMALL=1 | -- | not run | -- |
-| `itq_small` | small | SMALL=1 | -- | not run | -- |
 | `mbp_colr_large` | large | SMALL=0 | -- | not run | -- |
 | `mbp_colr_small` | small | SMALL=1 | -- | not run | -- |
 | `mbp_direct` | both | SMALL=0 | -- | not run | -- |
 | `mbp_large` | large | SMALL=0 | -- | not run | -- |
-| `mbp_mvp_large` | large | SMALL=0 | -- | not run | -- |
-| `mbp_mvp_small` | small | SMALL=1 | -- | not run | -- |
+| `mbp_mvp` | both | SMALL=0 | -- | not run | -- |
 | `mbp_mvpred` | both | SMALL=0 | -- | not run | -- |
 | `mbp_nbctx_large` | large | SMALL=0 | -- | not run | -- |
 | `mbp_nbctx_small` | small | SMALL=1 | -- | not run | -- |
@@ -209,26 +210,25 @@ the earlier setting are marked stale and must be run again.
 | `mbp_nbr_small` | small | SMALL=1 | -- | not run | -- |
 | `mbp_out` | both | SMALL=0 | -- | not run | -- |
 | `mbp_small` | small | SMALL=1 | -- | not run | -- |
+| `mci` | both | SMALL=0 | 0 | pass | `a321baf` |
 | `mci_buf` | both | SMALL=0 | -- | not run | -- |
 | `mci_filt_lane` | both | SMALL=0 | -- | not run | -- |
 | `mci_filt_large` | large | SMALL=0 | -- | not run | -- |
-| `mci_filt_small` | small | SMALL=1 | -- | not run | -- |
-| `mci_large` | large | SMALL=0 | -- | not run | -- |
+| `mci_filt_small` | small | SMALL=1 | 13,509 | pass | `a321baf` |
 | `mci_rows` | both | SMALL=0 | -- | not run | -- |
 | `mci_seq_large` | large | SMALL=0 | -- | not run | -- |
 | `mci_seq_small` | small | SMALL=1 | -- | not run | -- |
-| `mci_small` | small | SMALL=1 | -- | not run | -- |
 | `mci_wgt` | both | SMALL=0 | -- | not run | -- |
-| `mci_wp_lane` | both | SMALL=0 | -- | not run | -- |
+| `mci_wp_lane` | both | SMALL=0 | 1,963 | pass | `1c0e7f7` |
 | `mci_wp_large` | large | SMALL=0 | -- | not run | -- |
 | `mci_wp_small` | small | SMALL=1 | -- | not run | -- |
 | `ref_data_large` | large | SMALL=0 | -- | not run | -- |
 | `ref_data_small` | small | SMALL=1 | -- | not run | -- |
-| `ref_large` | large | SMALL=0 | -- | not run | -- |
+| `ref_large` | large | SMALL=0 | 17,255 | pass | `355b154` |
 | `ref_small` | small | SMALL=1 | 7,496 | pass | `7ecc4ea` |
-| `ref_tag_bank_large` | large | SMALL=0 | 13,868 | pass with the earlier clock tree setting; stale flow | `2de2d6b` |
+| `ref_tag_bank_large` | large | SMALL=0 | 13,868 | pass | `8103cf3` |
 | `ref_tag_bank_small` | small | SMALL=1 | 4,110 | pass | `7ecc4ea` |
-| `ref_tag_large` | large | SMALL=0 | -- | not run | -- |
+| `ref_tag_large` | large | SMALL=0 | 13,645 | pass | `8103cf3` |
 | `ref_tag_small` | small | SMALL=1 | 12,593 | pass | `7ecc4ea` |
 
 ## Repository

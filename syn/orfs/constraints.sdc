@@ -63,6 +63,18 @@ set_output_delay -max $io_max -clock core_clock {*}$ids_io_reference [all_output
 set_output_delay -min $io_min -clock core_clock {*}$ids_io_reference [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------
+# Each input is driven by the flow's smallest buffer and each output drives
+# the load that the flow's synthesis step assumes (3.9 fF), so that port
+# transitions and output loads are timed in every run.
+set io_driver BUFx2_ASAP7_75t_R
+set io_load   3.898
+
+set_driving_cell -lib_cell $io_driver -pin Y $data_inputs
+set_load $io_load [all_outputs]
+
+# ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
 # The synchronous resets (rst_n at every block, core_rst_n from the command

@@ -44,6 +44,9 @@ Input delay, maximum    600 ps    every input except ``clk``
 Input delay, minimum    50 ps     every input except ``clk``
 Output delay, maximum   600 ps    every output
 Output delay, minimum   50 ps     every output
+Input drive             BUFx2     every input except ``clk``
+                                  (``BUFx2_ASAP7_75t_R``, output ``Y``)
+Output load             3.898 fF  every output
 False path              --        from ``rst_n``, through ``core_rst_n``,
                                   before placement only
 ======================  ========  =========================================
@@ -55,6 +58,23 @@ the cut only when the variable ``ids_unplaced`` is set, which ``syn/sta.tcl``
 does for a netlist without parasitics. The layout flow leaves it unset, so from
 the floorplan on the resets are timed like any other input, and so is the
 post-route timing of section 5. This is the only timing exception.
+
+The drive and load are the flow's own synthesis assumptions (its smallest
+buffer and 3.898 fF), so that every port is timed with a real input transition
+and a real output load. Figures measured before they were added, with ideal
+input edges and unloaded outputs, are marked as such in the results.
+
+No run times the reset nets between units. The register that drives
+``core_rst_n`` sits in ``ids_cmd_seq``, and its net reaches the synchronous
+resets of every decoding unit and of the client side of ``ids_axi``, and the
+``rst_n`` port reaches ``ids_cmd`` and ``ids_axi``. ``make synth`` cuts both
+nets, and each layout run times only the part inside its block, against the
+600 ps budget at the block's reset port. The part between blocks would be
+buffered and timed only in a layout of the whole design, which does not exist
+(section 5.5). A unit whose branch arrived an edge late would leave reset a
+cycle after the others, and after a one-edge hardware reset it could report a
+stale event after the event mask has reopened. This is listed as a known issue
+in the Top-Level Verification document, section 8.
 
 Note that the unit runs give every unit port the same 600 ps budget outside
 the unit. A path that leaves one unit late and enters the next one late can
@@ -746,7 +766,8 @@ so a path into or out of a removed child is split into two halves, each timed
 against its port budget. The clock tree of each block starts at its own clock
 pin, and the port delays assume that the registers of the neighbouring block
 are clocked together with the reference register of this block (section 5.2),
-so skew between blocks is not covered. No layout of the whole design exists.
+so skew between blocks is not covered. No layout of the whole design exists,
+so the reset nets between units are not timed (section 1).
 
 6. Make targets
 ===============
@@ -1102,6 +1123,8 @@ The following are not done or not covered.
 * ``make synth`` times before placement, with an ideal clock and pin loads
   only. Hold and the fast corner are checked by ``make pnr`` only, block by
   block.
+* The ``core_rst_n`` and ``rst_n`` nets between units are timed by no run
+  (section 1).
 * The whole-design run joins separately synthesized units, with no
   optimization across unit boundaries.
 * ``make synth`` fails while the ``ids_cavlc`` unit run misses its port

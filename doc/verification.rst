@@ -1852,6 +1852,16 @@ Each line gives the reason.
        (``cabac_loop_large`` +118.8 ps, ``spill_path_small`` +116.6 ps worst
        setup at the slow corner). No block of the present list has failed
        with the present flow. The other 67 blocks have not been laid out.
+   * - Reset nets between units
+     - The ``core_rst_n`` net from its register in ``ids_cmd_seq`` to every
+       decoding unit and the client side of ``ids_axi``, and the ``rst_n``
+       net from the port to ``ids_cmd`` and ``ids_axi``, are timed by no run
+       at either corner. ``make synth`` cuts them before placement, and each
+       layout block times only its own part of them from its reset port
+       (implementation document, section 1). Only a layout of the whole
+       design would buffer and time the part between blocks. A branch that
+       arrived an edge late would take its unit out of reset a cycle after
+       the others.
    * - Gate-level runs
      - ``make gls`` (implementation document, section 7) simulates the
        whole large-build netlist outside CI: ``ippp-ref1`` in Verilator,

@@ -368,7 +368,8 @@ below.
 Counter      Counts
 ===========  ===========================================================================
 BUSY_CYCLES  cycles with STATUS.BUSY set
-MB_COUNT     macroblocks of every picture decoded and not rejected, added at its status write
+MB_COUNT     WIDTH_MBS x HEIGHT_MBS for every picture that is not rejected, concealed
+             macroblocks included, added at its status write
 PIC_COUNT    status records written, rejected pictures included
 ERR_COUNTc   error events of class c (section 10.1), one per report of each unit
 ===========  ===========================================================================
@@ -1056,9 +1057,10 @@ come from the next header that parses, and they are zero when none does. A
 damaged header that still parses supplies whatever values it decoded.
 
 A concealed macroblock copies the co-located pixels of the nearest reference
-(smallest POC distance, ties to the lower slot) with zero motion and no
-residual, and is deblocked as a skipped inter macroblock. Without any reference
-it is mid-grey (128). A list entry without a picture is replaced by the
+(smallest distance to the POC of the first slice header of the picture that
+parses, or to 0 when none parses, ties to the lower slot) with zero motion and
+no residual, and is deblocked as a skipped inter macroblock. Without any
+reference it is mid-grey (128). A list entry without a picture is replaced by the
 concealment reference. A P or B slice without any reference picture is flagged
 as REF_MISSING and closed at its first macroblock, so it is concealed up to the
 next slice's first macroblock or the end of the picture, and it counts in
@@ -1073,10 +1075,12 @@ in a slice closed by an error in its first macroblock or after REF_MISSING.
 After an I_PCM macroblock it is that macroblock's QPY, which equals its
 QPY,PRED, and not the 0 with which the I_PCM macroblock itself is deblocked.
 Macroblocks ahead of the first slice taken use pic_init_qp, 26 +
-PIC_INIT_QP_MINUS26 of the parameter block. Dropped slices and slices whose
-header failed are not taken and leave the QP as it was. The chroma QPs follow
-from this QP as for any other macroblock (clause 8.7.2.2). The QP never depends
-on an earlier picture or on the state before a reset.
+PIC_INIT_QP_MINUS26 of the parameter block, and otherwise belong to that slice
+in deblocking, so under disable_deblocking_filter_idc 2 the edge between them
+and its macroblocks is filtered. Dropped slices and slices whose header
+failed are not taken and leave the QP as it was. The chroma QPs follow from
+this QP as for any other macroblock (clause 8.7.2.2). The QP never depends on
+an earlier picture or on the state before a reset.
 
 An intra prediction mode may read neighbouring samples that the standard marks as
 not available for intra prediction (clauses 8.3.1.2, 8.3.2.2, 8.3.3 and 8.3.4),

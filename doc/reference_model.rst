@@ -197,9 +197,10 @@ and cabac_zero_words after the stop bit are legal.
 A concealed macroblock is an inter macroblock with zero motion and no
 residual. Its samples are copied from the co-located samples of the nearest
 reference picture, which is the reference with the smallest absolute picture
-order count distance to the current picture, ties going to the lower slot. A
-picture takes the lowest free slot when it is marked as a reference and keeps it
-while it stays a reference. With no reference picture the samples are 128. In
+order count distance to the current picture (as the first slice header of the
+picture that parses gives it), ties going to the lower slot. A picture takes
+the lowest free slot when it is marked as a reference and keeps it while it
+stays a reference. With no reference picture the samples are 128. In
 deblocking a concealed macroblock is treated as a skipped inter macroblock.
 
 A concealed macroblock inside a slice that was taken and then closed, by an
@@ -210,9 +211,11 @@ mb_qp_delta of the macroblock that failed does not count, because that
 macroblock is concealed. Macroblocks that no slice covered take the QP and
 filter parameters of the last slice taken before them in the picture, in the
 same way. Ahead of the first slice taken they take pic_init_qp
-(26 + pic_init_qp_minus26), disable_deblocking_filter_idc 0 and zero filter
-offsets. The chroma QPs follow from the luma QP through the PPS offsets, as
-for any macroblock, and no QP is taken from an earlier picture.
+(26 + pic_init_qp_minus26) and otherwise belong to that slice in deblocking,
+with its filter parameters, so under disable_deblocking_filter_idc 2 the edge
+between them and its macroblocks is filtered. The chroma QPs follow from the
+luma QP through the PPS offsets, as for any macroblock, and no QP is taken from
+an earlier picture.
 
 The stream generator's cases ``nal_zero_run`` (three zero bytes inside
 residual data), ``conceal_qp``, ``conceal_qp_head`` and ``conceal_qp_noref``

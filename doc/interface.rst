@@ -1001,7 +1001,11 @@ bit after the rbsp_stop_one_bit. The engine of a conforming slice reads the stop
 bit as the last bit of its final code word (clauses 9.3.3.2.2.3 and 9.3.4.5)
 and never a later one. An mb_skip_run that reaches past the last macroblock of
 the picture, whatever its length, skips the macroblocks up to the end of the
-picture, which are kept, and the slice is flagged as MB_COUNT.
+picture, which are kept, and the slice is flagged as MB_COUNT. After the last
+macroblock of the picture a CAVLC P or B slice with more data reads one more
+mb_skip_run, flagged as TRUNC or SYNTAX as below when that read fails and as
+MB_COUNT otherwise. Any other slice with more data there is flagged as MB_COUNT
+without reading further.
 
 Under CABAC an error belongs to the macroblock whose syntax was being read, from
 its mb_skip_flag up to and including its end_of_slice_flag. In an MBAFF pair
@@ -1017,8 +1021,10 @@ The decoding position of a picture is the first macroblock of the last slice
 taken, or the macroblock after the last one decoded, whichever is later. It starts
 at 0 and counts macroblocks, so in an MBAFF picture first_mb_in_slice counts
 twice. A slice whose first macroblock lies below the decoding position, or outside
-the picture, is dropped and flagged as SLICE_DROP. A slice that starts exactly at
-the decoding position is taken. A repeated slice is dropped this way once its
+the picture, is dropped and flagged as SLICE_DROP. A first_mb_in_slice outside
+the picture is flagged as soon as it is read and the rest of that header is not
+parsed, so the slice gets SLICE_DROP and no other class and supplies no picture
+fields. A slice that starts exactly at the decoding position is taken. A repeated slice is dropped this way once its
 predecessor has decoded a macroblock. A slice taken and closed in its first
 macroblock still moves the position, because its macroblocks up to the next slice
 are concealed, so a later slice that starts below it is dropped. Macroblocks that
@@ -1045,7 +1051,11 @@ zero bytes decode to bins like any other data, and the slice is closed by the
 first error that follows. In a slice header an exp-Golomb code is illegal with
 more than 31 leading zeros and is flagged as TRUNC only when the
 rbsp_stop_one_bit lies within its first 33 bits, so a run of zero bytes there
-gives SYNTAX.
+gives SYNTAX. Any other header field that reads the rbsp_stop_one_bit or a later
+bit fails the header with TRUNC, and the slice is not taken. An
+abs_diff_pic_num_minus1 of MaxPicNum or more, or more
+ref_pic_list_modification operations than active entries, fails the header
+with SYNTAX (ITU-T H.264, clause 7.4.3.1).
 
 A slice whose header fails to parse is dropped with the class of its error
 (TRUNC, SYNTAX, SLICE_DROP or UNSUPPORTED). It is not counted in SLICE_COUNT,
@@ -1061,7 +1071,11 @@ A concealed macroblock copies the co-located pixels of the nearest reference
 parses, or to 0 when none parses, ties to the lower slot) with zero motion and
 no residual, and is deblocked as a skipped inter macroblock. Without any
 reference it is mid-grey (128). A list entry without a picture is replaced by the
-concealment reference. A P or B slice without any reference picture is flagged
+reference nearest to the POC of its own slice header, by the same rule, and
+counts as a short-term reference with that picture's POC, also when the
+picture is long-term. REF_MISSING is flagged for
+every slice header that parses and has such an entry, also when its slice is
+then dropped below the decoding position. A P or B slice without any reference picture is flagged
 as REF_MISSING and closed at its first macroblock, so it is concealed up to the
 next slice's first macroblock or the end of the picture, and it counts in
 SLICE_COUNT. CONCEALED counts every concealed macroblock. Each picture
@@ -1077,7 +1091,9 @@ QPY,PRED, and not the 0 with which the I_PCM macroblock itself is deblocked.
 Macroblocks ahead of the first slice taken use pic_init_qp, 26 +
 PIC_INIT_QP_MINUS26 of the parameter block, and otherwise belong to that slice
 in deblocking, so under disable_deblocking_filter_idc 2 the edge between them
-and its macroblocks is filtered. Dropped slices and slices whose header
+and its macroblocks is filtered. Macroblocks that no slice covers after a slice
+taken belong to that slice in deblocking, with its filter parameters.
+Dropped slices and slices whose header
 failed are not taken and leave the QP as it was. The chroma QPs follow from
 this QP as for any other macroblock (clause 8.7.2.2). The QP never depends on
 an earlier picture or on the state before a reset.

@@ -19,6 +19,8 @@ bind ids_cmd ids_cmd_chk u_cmd_chk (
     .core_rst_n     (core_rst_n),
     .start          (pic.start),
     .active         (pic.active),
+    .slices_done    (pic.slices_done),
+    .mbp_err        (pic.mbp_err),
     .params         (pic.params),
     .desc           (pic.desc),
     .scaling        (pic.scaling),

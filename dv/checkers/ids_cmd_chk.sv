@@ -21,6 +21,8 @@ module ids_cmd_chk
     input logic                               core_rst_n,
     input logic                               start,
     input logic                               active,
+    input logic                               slices_done,
+    input err_vec_t                           mbp_err,
     input pic_params_t                        params,
     input desc_t                              desc,
     input scaling_t                           scaling,
@@ -112,6 +114,21 @@ module ids_cmd_chk
 
   a_status_after_picture :
   assert property (@(posedge clk) disable iff (!core_rst_n) status_req |-> !active);
+
+  // The picture closes only after ids_mbp has taken its end, so every report
+  // of ids_mbp falls inside its picture.
+  logic slices_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !core_rst_n || start) slices_taken <= 1'b0;
+    else if (slices_done) slices_taken <= 1'b1;
+  end
+
+  a_close_after_slices :
+  assert property (@(posedge clk) disable iff (!core_rst_n) $fell(active) |-> slices_taken);
+
+  a_mbp_report_in_picture :
+  assert property (@(posedge clk) disable iff (!core_rst_n) mbp_err != '0 |-> active);
 
   // ==========================================================================
   // Soft reset

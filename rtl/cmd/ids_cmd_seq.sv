@@ -114,6 +114,7 @@ module ids_cmd_seq
   logic                            fe_seen;
   logic                            col_seen;
   logic                            wb_seen;
+  logic                            slices_seen;
   logic                            rejected;
   logic        [        7:0]       reason;
   err_vec_t                        err_flags;
@@ -144,24 +145,27 @@ module ids_cmd_seq
 
   assign abandon = soft_reset_active;
   assign fetch_take = (state == E_IDLE) && fetch_ready && !abandon;
-  assign all_done = fe_seen && col_seen && wb_seen;
+  // The picture closes only once ids_mbp has taken its end, because a slice
+  // dropped after the last macroblock is reported after col_done.
+  assign all_done = fe_seen && col_seen && wb_seen && slices_seen;
   assign unit_err   = pic.bsr_err | pic.ent_err | pic.mbp_err | pic.itq_err | pic.ref_err |
       pic.axi_err;
 
   always_ff @(posedge clk) begin
     if (!flush_n) begin
-      state      <= E_IDLE;
-      fe_seen    <= 1'b0;
-      col_seen   <= 1'b0;
-      wb_seen    <= 1'b0;
-      rejected   <= 1'b0;
-      reason     <= '0;
-      err_flags  <= '0;
-      cycles     <= '0;
-      beat       <= '0;
-      mbs        <= '0;
-      pic.start  <= 1'b0;
-      pic.active <= 1'b0;
+      state       <= E_IDLE;
+      fe_seen     <= 1'b0;
+      col_seen    <= 1'b0;
+      wb_seen     <= 1'b0;
+      slices_seen <= 1'b0;
+      rejected    <= 1'b0;
+      reason      <= '0;
+      err_flags   <= '0;
+      cycles      <= '0;
+      beat        <= '0;
+      mbs         <= '0;
+      pic.start   <= 1'b0;
+      pic.active  <= 1'b0;
     end else begin
       pic.start <= 1'b0;
       // The count stops once the record's beats start to go out.
@@ -172,18 +176,20 @@ module ids_cmd_seq
       if (pic.fe_done) fe_seen <= 1'b1;
       if (pic.col_done) col_seen <= 1'b1;
       if (pic.wb_done) wb_seen <= 1'b1;
+      if (pic.slices_done) slices_seen <= 1'b1;
 
       unique case (state)
         E_IDLE: begin
           if (fetch_take) begin
-            rejected  <= fetch_reject;
-            reason    <= fetch_reason;
-            cycles    <= '0;
-            fe_seen   <= 1'b0;
-            col_seen  <= 1'b0;
-            wb_seen   <= 1'b0;
-            err_flags <= '0;
-            mbs       <= '0;
+            rejected    <= fetch_reject;
+            reason      <= fetch_reason;
+            cycles      <= '0;
+            fe_seen     <= 1'b0;
+            col_seen    <= 1'b0;
+            wb_seen     <= 1'b0;
+            slices_seen <= 1'b0;
+            err_flags   <= '0;
+            mbs         <= '0;
             if (fetch_reject) begin
               err_flags[ERR_REJECT] <= 1'b1;
               err_flags[ERR_AXI]    <= fetch_reason[RJ_PARAM_READ] || fetch_reason[RJ_DPB_READ];

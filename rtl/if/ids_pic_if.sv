@@ -21,6 +21,7 @@ interface ids_pic_if;
   logic fe_done;  // ids_bsr: every NAL unit consumed
   logic col_done;  // ids_mbp: co-located writes responded
   logic wb_done;  // ids_axi: pixel writes responded
+  logic slices_done;  // ids_mbp: picture end taken, after every slice report
 
   // ==========================================================================
   // Picture status from ids_bsr (valid at fe_done)
@@ -65,6 +66,7 @@ interface ids_pic_if;
       input fe_done,
       input col_done,
       input wb_done,
+      input slices_done,
       input poc_top,
       input poc_bottom,
       input frame_num,
@@ -116,6 +118,7 @@ interface ids_pic_if;
       input desc,
       input dpb,
       output col_done,
+      output slices_done,
       output mbp_err,
       output concealed_mbs
   );

@@ -247,6 +247,13 @@ module ids_mbp
 
   assign col_err_seen = colw_err || colr_err;
 
-  assign pic.mbp_err  = ctl_err;
+  assign pic.mbp_err = ctl_err;
+
+  // ==========================================================================
+  // Picture end
+  // ==========================================================================
+  // The last marker leaves the sequencer on the edge that takes the picture
+  // end. Every SLICE_DROP and MB_COUNT report of the picture is out by then.
+  assign pic.slices_done = marker_valid && marker_last;
 
 endmodule

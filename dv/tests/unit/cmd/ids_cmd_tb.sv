@@ -63,6 +63,7 @@ module ids_cmd_tb
     input logic                 fe_done,
     input logic                 col_done,
     input logic                 wb_done,
+    input logic                 slices_done,
     input logic                 idle,
     input logic [         31:0] poc_top,
     input logic [         31:0] poc_bottom,
@@ -96,6 +97,7 @@ module ids_cmd_tb
   assign pic.fe_done       = fe_done;
   assign pic.col_done      = col_done;
   assign pic.wb_done       = wb_done;
+  assign pic.slices_done   = slices_done;
   assign pic.idle          = idle;
   assign pic.poc_top       = poc_top;
   assign pic.poc_bottom    = poc_bottom;

@@ -403,16 +403,31 @@ struct Status {
   uint32_t dropped = 0;  // SLICE_DROP pulses from ids_mbp
 };
 
+// Slices that ids_mbp drops after the last macroblock. Their SLICE_DROP
+// reports follow the front end, co-located and write-back completions, the
+// first one `first` cycles after the last of those and then every `gap`
+// cycles, and the picture end of ids_mbp follows the last one after `end`.
+struct LateDrops {
+  int drops = 0;
+  int first = 0, gap = 1, end = 1;
+  uint32_t slices = 0;
+};
+
 struct Units {
   Rng rng{0x53};
+  // Drawn apart, so the other reports do not depend on the picture end
+  Rng end_rng{0x54};
   bool active = false;
-  uint64_t fe_at = 0, col_at = 0, wb_at = 0;
-  bool fe_sent = false, col_sent = false, wb_sent = false;
+  uint64_t fe_at = 0, col_at = 0, wb_at = 0, slices_at = 0;
+  bool fe_sent = false, col_sent = false, wb_sent = false, slices_sent = false;
   Status status;
   uint32_t err_flags = 0;
   uint64_t err_counts[NUM_ERR] = {};
   int starts = 0;
   bool emit_errors = true;
+  LateDrops late;
+  uint64_t others_at = 0;
+  int late_sent = 0;
 
   void reset() { active = false; }
 
@@ -422,7 +437,12 @@ struct Units {
     fe_at = now + 200 + rng.below(300);
     col_at = fe_at + rng.below(50);
     wb_at = now + 200 + rng.below(400);
-    fe_sent = col_sent = wb_sent = false;
+    // ids_mbp takes the picture end after ids_bsr has sent it, and at times
+    // after the co-located and write-back completions
+    slices_at = fe_at + 1 + end_rng.below(120);
+    fe_sent = col_sent = wb_sent = slices_sent = false;
+    others_at = 0;
+    late_sent = 0;
     err_flags = 0;
     status = Status();
     status.poc_top = static_cast<int32_t>(rng.next());
@@ -439,10 +459,11 @@ struct Units {
       status.arg1[k] = rng.below(256);
     }
     status.concealed = rng.below(1 << 17);
+    if (late.drops) status.slices = late.slices;
   }
 
   void drive(Vids_cmd_tb* t) {
-    t->fe_done = t->col_done = t->wb_done = 0;
+    t->fe_done = t->col_done = t->wb_done = t->slices_done = 0;
     t->unit_err = 0;
     if (!active) return;
     if (!fe_sent && now >= fe_at) {
@@ -491,7 +512,28 @@ struct Units {
       err_flags |= 1u << cls;
       err_counts[cls]++;
     }
-    if (fe_sent && col_sent && wb_sent) active = false;
+    bool others = fe_sent && col_sent && wb_sent;
+    if (late.drops == 0) {
+      if (!slices_sent && now >= slices_at) {
+        t->slices_done = 1;
+        slices_sent = true;
+      }
+    } else if (others) {
+      if (!others_at) others_at = now;
+      uint64_t after = now - others_at;
+      uint64_t next = late.first + static_cast<uint64_t>(late_sent) * late.gap;
+      if (late_sent < late.drops && after == next) {
+        t->unit_err |= 1ULL << (UNIT_MBP * NUM_ERR + ERR_SLICE_DROP);
+        status.dropped++;
+        err_flags |= 1u << ERR_SLICE_DROP;
+        err_counts[ERR_SLICE_DROP]++;
+        late_sent++;
+      } else if (late_sent == late.drops && !slices_sent && after >= next - late.gap + late.end) {
+        t->slices_done = 1;
+        slices_sent = true;
+      }
+    }
+    if (others && slices_sent) active = false;
   }
 };
 
@@ -617,7 +659,7 @@ struct Bench {
       top->wr_req_ready = 0;
       top->wr_dat_ready = 0;
       top->wr_rsp_valid = 0;
-      top->fe_done = top->col_done = top->wb_done = 0;
+      top->fe_done = top->col_done = top->wb_done = top->slices_done = 0;
       top->unit_err = (rst_n && !core) ? stale_err : 0;
     }
     rd.stop = wr.stop = top->quiesce;
@@ -1053,6 +1095,43 @@ int main(int argc, char** argv) {
     b.wr32(REG_IRQ_STATUS, IRQ_DESC);
     b.wr32(REG_DESC_ERROR, 1);
     finish_one();
+  }
+
+  // ==========================================================================
+  // Slices dropped after the last macroblock
+  // ==========================================================================
+  // A 2x2 picture coded as four one-macroblock slices sent in the order 1,
+  // 3, 2, 0 decodes its last macroblock in the second slice. ids_mbp drops
+  // the last two once the front end, co-located and write-back completions
+  // are all in, and takes the picture end after them. Their reports count in
+  // SLICE_COUNT and ERR_FLAGS however late they come. The last case drops
+  // three slices of five, far apart.
+  {
+    const LateDrops lates[] = {
+        {2, 0, 1, 1, 4}, {2, 2, 1, 1, 4}, {2, 3, 4, 2, 4}, {2, 6, 2, 9, 4}, {3, 20, 15, 30, 5},
+    };
+    b.units.emit_errors = false;
+    for (const LateDrops& late : lates) {
+      Setup s = make_setup(rng, small, area, tag++);
+      area += 0x1000'0000ULL;
+      s.width = 2;
+      s.height = 2;
+      s.pitch = 64;
+      b.units.late = late;
+      queue_one(s);
+      b.wr32(REG_TAIL, tail);
+      finish_one();
+      uint32_t slice_count = static_cast<uint32_t>(b.mem.word(s.status_addr + 0x20, 4));
+      uint32_t flags = static_cast<uint32_t>(b.mem.word(s.status_addr + 0x04, 4));
+      CHECK(slice_count == late.slices - late.drops,
+            "SLICE_COUNT %u with %d slices dropped from cycle %d after the last completion, "
+            "expected %u",
+            slice_count, late.drops, late.first, late.slices - late.drops);
+      CHECK(flags == (1u << ERR_SLICE_DROP), "ERR_FLAGS 0x%x with late drops, expected 0x%x", flags,
+            1u << ERR_SLICE_DROP);
+    }
+    b.units.late = LateDrops();
+    b.units.emit_errors = true;
   }
 
   // ==========================================================================

@@ -80,9 +80,13 @@ module ids_cmd_chk
       queue_head
   ) + 1'b1));
 
+  // rst_n is required in both cycles since the completion, because a reset
+  // edge between them clears the counter and the increment.
   a_count_after_head :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n, 2
+  ) && $past(
+      rst_n
   ) && $past(
       pic_done, 2
   ) && !$past(

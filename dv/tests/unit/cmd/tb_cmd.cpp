@@ -1317,6 +1317,46 @@ int main(int argc, char** argv) {
     CHECK(b.rd32(REG_PICS) == 0, "PIC_COUNT not zero after a one-edge reset");
   }
 
+  // ==========================================================================
+  // One-edge hardware reset after a status record response
+  // ==========================================================================
+  // The status write's response reaches ids_cmd in cycle P+1. The reset edge
+  // ends P+2, when QUEUE_HEAD has advanced and PIC_COUNT has not, or one of
+  // the two cycles after it. The completion is neither counted nor reported
+  // after the reset.
+  for (int offset = 0; offset < 3; offset++) {
+    b.wr32(REG_BASE_LO, static_cast<uint32_t>(ring));
+    b.wr32(REG_BASE_HI, static_cast<uint32_t>(ring >> 32));
+    b.wr32(REG_IRQ_ENABLE, 0xF);
+    b.wr32(REG_CTRL, 1);
+    queued.clear();
+    tail = 0;
+    head = 0;
+    queue_one(make_setup(rng, small, area, tag++));
+    area += 0x1000'0000ULL;
+    b.wr32(REG_TAIL, tail);
+    uint64_t limit = now + 20000;
+    bool responded = false;
+    while (!responded && now < limit) {
+      b.cycle();
+      responded = t->wr_rsp_valid;
+    }
+    CHECK(responded, "no status record response before the reset at offset %d", offset);
+    b.idle_cycles(offset);
+    b.rst_n = false;
+    b.top->psel = 0;
+    b.top->penable = 0;
+    b.idle_cycles(1);
+    b.rst_n = true;
+    b.idle_cycles(4);
+    CHECK(!t->irq, "irq after a one-edge reset at offset %d", offset);
+    CHECK(b.rd32(REG_PICS) == 0, "PIC_COUNT after a one-edge reset at offset %d", offset);
+    CHECK(b.rd32(REG_MBS) == 0, "MB_COUNT after a one-edge reset at offset %d", offset);
+    CHECK(b.rd32(REG_HEAD) == 0, "QUEUE_HEAD after a one-edge reset at offset %d", offset);
+    CHECK(b.rd32(REG_IRQ_STATUS) == 0, "IRQ_STATUS after a one-edge reset at offset %d", offset);
+    CHECK(b.rd32(REG_STATUS) == 0x8, "STATUS after a one-edge reset at offset %d", offset);
+  }
+
   std::printf("%s build: %llu cycles, %d pictures started, %d rejected, %d status records\n",
               small ? "small" : "large", (unsigned long long)now, b.starts_seen, rejects,
               b.wr.records);

@@ -328,6 +328,13 @@ sequencer to its done state, which takes every further token without acting
 on it until the next picture start, so a copy of the picture end makes no
 marker and no release. The done state is also the state after reset.
 
+The edge that makes the last marker is also the picture's slices-done event on
+the picture interface. Every SLICE_DROP and MB_COUNT report of the picture
+comes before it, including those of slices dropped after the last macroblock,
+which can follow the co-located completion. ``ids_cmd`` closes the picture only
+after the front-end, co-located, slices-done and write-back completions, so its
+status record holds every report.
+
 Copies stop once the put queue has room. The write-back completion waits for
 the spill engine to be idle, which it is only with every put queue empty, so
 the last copy has left the token queue before the status record is written

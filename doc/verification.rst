@@ -1173,7 +1173,12 @@ also runs every check of section 3.
        again after the clear), counters, soft reset at five points of a
        picture, a hardware reset, and a one-edge hardware reset in a picture
        with every unit raising every error class in the cycle after it,
-       after which every ERR_COUNTc and PIC_COUNT must read zero
+       after which every ERR_COUNTc and PIC_COUNT must read zero. SLICE_DROP
+       reports that arrive 0 to 20 cycles after the front-end, co-located
+       and write-back completions, before the slices-done event, must count
+       in SLICE_COUNT and ERR_FLAGS. A one-edge hardware reset two, three and
+       four cycles after a status record's B handshake must leave every
+       register at its reset value with no completion counted
      - unit
      - F6, R3, Rst
    * - ``reset-hard-small``, ``reset-soft-small``

@@ -34,6 +34,9 @@ static void usage() {
       "  --access-units         a picture's byte stream holds its whole access unit\n"
       "                         (parameter sets, SEI, filler, zero bytes), not its\n"
       "                         slice NAL units alone\n"
+      "  --picture-by-header    a picture starts at a slice whose header differs from the\n"
+      "                         slice before it (clause 7.4.1.2.4), so its slices may come\n"
+      "                         in any order; else at first_mb_in_slice 0\n"
       "  --reset-picture N      picture in which a reset scenario fires\n"
       "  --reset-cycles N       cycles into that picture\n"
       "  --reset-beats N        or after N frame write beats of it\n"
@@ -95,6 +98,7 @@ int main(int argc, char **argv) {
     else if (arg == "--fifo-buffers") options.lifo_buffers = false;
     else if (arg == "--pictures") options.max_pictures = std::atoi(next().c_str());
     else if (arg == "--access-units") options.access_units = true;
+    else if (arg == "--picture-by-header") options.picture_by_header = true;
     else if (arg == "--reset-picture") options.reset_picture = std::atoi(next().c_str());
     else if (arg == "--reset-cycles") options.reset_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--reset-beats") options.reset_beats = std::strtoull(next().c_str(), nullptr, 0);

@@ -96,7 +96,10 @@ bool Host::load_stream() {
       SliceHeader header;
       error = parse_slice_header(nal, sets, header);
       if (error.empty()) {
-        if (header.first_mb == 0 || pictures_.empty()) {
+        bool starts = options_.picture_by_header && !pictures_.empty()
+                          ? starts_new_picture(header, pictures_.back().slices.back())
+                          : header.first_mb == 0;
+        if (starts || pictures_.empty()) {
           CodedPicture picture;
           picture.pps        = sets.pps[header.pps_id];
           picture.sps        = sets.sps[picture.pps.sps_id];

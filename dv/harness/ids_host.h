@@ -28,6 +28,8 @@ struct HostOptions {
   int         queue_depth    = 1;
   int         max_pictures   = -1;
   bool        access_units   = false;  // every byte of each access unit, not its slices only
+  bool        picture_by_header = false;  // pictures start at a changed slice header, not at
+                                          // first_mb_in_slice 0
   int         reset_picture  = 1;
   uint64_t    reset_cycles   = 3000;
   uint64_t    reset_beats    = 40;

@@ -514,4 +514,15 @@ std::string parse_slice_header(const NalUnit &nal, const ParameterSets &sets,
   return "";
 }
 
+bool starts_new_picture(const SliceHeader &header, const SliceHeader &previous) {
+  return header.frame_num != previous.frame_num || header.pps_id != previous.pps_id ||
+         header.field_pic != previous.field_pic || header.bottom_field != previous.bottom_field ||
+         (header.nal_ref_idc == 0) != (previous.nal_ref_idc == 0) || header.idr != previous.idr ||
+         (header.idr && header.idr_pic_id != previous.idr_pic_id) ||
+         header.poc_lsb != previous.poc_lsb ||
+         header.delta_poc_bottom != previous.delta_poc_bottom ||
+         header.delta_poc[0] != previous.delta_poc[0] ||
+         header.delta_poc[1] != previous.delta_poc[1];
+}
+
 }  // namespace harness

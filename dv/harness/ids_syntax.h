@@ -173,6 +173,10 @@ std::string parse_pps(const NalUnit &nal, ParameterSets &sets);
 std::string parse_slice_header(const NalUnit &nal, const ParameterSets &sets,
                                SliceHeader &header);
 
+// True when header belongs to another picture than previous, the slice
+// before it (ITU-T H.264, clause 7.4.1.2.4)
+bool starts_new_picture(const SliceHeader &header, const SliceHeader &previous);
+
 extern const uint8_t kZigzag4x4[16];
 extern const uint8_t kZigzag8x8[64];
 

@@ -28,7 +28,8 @@ mkdir -p "$work"
 # trace patterns (pattern=REGEX, several joined by &&), stream bytes
 # (bytes=HEX), the exactly known first frame (known) or error expectations
 # (error_pic, error_flags for all of a mask, error_any for one of a mask,
-# intact_frames, conceal_qp for the QP of concealed macroblocks). Synthesized
+# intact_frames, conceal_qp for the QP of concealed macroblocks, status for a
+# picture's flags, concealed macroblocks and slices decoded). Synthesized
 # cases add their own. The check
 # colocated_duplicate needs spatial direct macroblocks of B pictures over
 # blocks of their co-located P picture that use a duplicate of reference 0
@@ -101,6 +102,16 @@ F_MBAFF="testsrc2=size=160x96:rate=50,scroll=v=0.2:h=0.05,tinterlace=interleave_
 F_MBAFF_X264="-coder 0 -qp 26 -bf 0 -refs 2 -threads 1 -flags +ildct -x264-params interlaced=1:weightp=0:scenecut=0"
 cases+=("trunc_field_bottom|err|$F_MBAFF|4|$F_MBAFF_X264|cut:trunc|")
 cases+=("corrupt_field_bottom|err|$F_MBAFF|4|$F_MBAFF_X264|cut:corrupt|")
+
+# Pictures of 2x2 macroblocks, one slice per macroblock, whose slices come in
+# the order 1, 3, 2, 0 or 0, 3, 2, 1 in I and P pictures. The slice of
+# macroblock 3 decodes the last macroblock, and the two after it start below
+# the decoding position and are dropped. The generator gives each picture's
+# status from its own slice order.
+for order in 1320 0321; do
+  cases+=("tail_drop_${order}_cavlc|err|synth||||")
+  cases+=("tail_drop_${order}_cabac|err|synth||||")
+done
 
 # Byte stream framing: trailing zero bytes, three- and four-byte start codes,
 # filler and NAL units of ignored types between slices, zero runs at every
@@ -330,7 +341,7 @@ run_case() {
   fi
 
   # error streams: expectations from the table and from the generator
-  local error_pic="" error_flags="" error_any="" error_mb="" full="" intact_frames=0 regions=() qps=()
+  local error_pic="" error_flags="" error_any="" error_mb="" full="" intact_frames=0 regions=() qps=() statuses=()
   for kv in $checks $info; do
     case $kv in
       error_pic=*) error_pic=${kv#*=} ;;
@@ -341,6 +352,7 @@ run_case() {
       intact_frames=*) intact_frames=${kv#*=} ;;
       intact=* | conceal=*) regions+=("$kv") ;;
       conceal_qp=*) qps+=("${kv#*=}") ;;
+      status=*) statuses+=("${kv#*=}") ;;
     esac
   done
 
@@ -393,6 +405,17 @@ run_case() {
     awk -v n="$error_pic" '/^PIC /{k++} /^ERR slice=/ && k == n {print; exit}' "$s.trace" |
       grep -q " mb=$error_mb " || { record_fail "first error of picture $error_pic is not at macroblock $error_mb"; return; }
   fi
+
+  # Model status of a picture PIC:FLAGS:CONCEALED:SLICES
+  for spec in "${statuses[@]}"; do
+    local pic want_flags want_concealed want_slices got_flags got_concealed got_slices
+    IFS=: read -r pic want_flags want_concealed want_slices <<< "$spec"
+    read -r got_flags got_concealed got_slices <<< "$(awk -v n="$pic" 'NR == n + 1 { print $2, $3, $4 }' "$s.status")"
+    if [ -z "$got_slices" ] || ((got_flags != want_flags || got_concealed != want_concealed || got_slices != want_slices)); then
+      record_fail "picture $pic: model flags ${got_flags:-none}, ${got_concealed:-no} concealed, ${got_slices:-no} slices; expected $want_flags, $want_concealed, $want_slices"
+      return
+    fi
+  done
 
   # QP of the concealed macroblocks PIC:FIRST:END:QP, each one concealed
   for spec in "${qps[@]}"; do

@@ -4,6 +4,7 @@
 #include "ids_sg_cases.h"
 
 #include <algorithm>
+#include <cstdio>
 
 #include "ids_sg_synth.h"
 
@@ -788,6 +789,84 @@ bool build_conceal_qp_noref(CaseResult &r) {
     return true;
 }
 
+// ============================================================================
+// Slices sent after the picture's last macroblock
+// ============================================================================
+// Model error flags of the check script's picture status
+constexpr int kFlagSliceOrder = 0x10;
+constexpr int kFlagUncovered  = 0x80;
+
+// Status of a picture of single-macroblock slices sent in the order given, by
+// the decoding position of the Interface Specification, section 10.2: a
+// slice below the position is dropped, and macroblocks that no slice taken
+// covers are concealed
+std::string tail_drop_status(int picture, const std::vector<int> &order, int mbs) {
+    int position = 0, flags = 0, concealed = 0, slices = 0;
+    for (int first : order) {
+        if (first < position) {
+            flags |= kFlagSliceOrder;
+            continue;
+        }
+        if (first > position) {
+            concealed += first - position;
+            flags |= kFlagUncovered;
+        }
+        ++slices;
+        position = first + 1;
+    }
+    if (position < mbs) {
+        concealed += mbs - position;
+        flags |= kFlagUncovered;
+    }
+    char text[64];
+    snprintf(text, sizeof text, "status=%d:0x%x:%d:%d\n", picture, flags, concealed, slices);
+    return text;
+}
+
+// A picture of 2x2 macroblocks coded as one slice per macroblock. Every
+// picture sends its slices in the order given, so the slice of macroblock 3
+// decodes the last macroblock and the two slices after it start below the
+// decoding position. The pictures repeat I, P, P, I, P, P, with an IDR
+// picture every sixth.
+bool build_tail_drop(CaseResult &r, bool cabac, const std::vector<int> &order, uint64_t seed) {
+    Builder b(2, 2, cabac, 1);
+    Random  rng(case_seed(seed));
+    int     n = b.num_mbs();
+
+    static const int kIntraCavlc[5] = {0, 10, 45, 45, 0};
+    static const int kIntraCabac[5] = {0, 50, 50, 0, 0};
+    static const int kInterCavlc[5] = {15, 5, 15, 15, 50};
+    static const int kInterCabac[5] = {30, 25, 20, 0, 25};
+    const char       kTypes[]       = "IPPIPPIPPIPPIPPIPPIPPIPP";
+    int              frame_num      = 0;
+    int              idr_pic_id     = 0;
+    for (int k = 0; kTypes[k]; ++k) {
+        bool intra = kTypes[k] == 'I';
+        bool idr   = intra && k % 6 == 0;
+        if (idr) frame_num = 0;
+        PictureDesc pic = picture(intra ? kSliceI : kSliceP, idr, frame_num++, n, {0, 1, 2, 3});
+        if (idr) pic.idr_pic_id = idr_pic_id++;
+        const int *weights = intra ? (cabac ? kIntraCabac : kIntraCavlc) : (cabac ? kInterCabac : kInterCavlc);
+        fill_picture(rng, pic, weights, cabac, 1);
+
+        std::vector<SliceOut> slices = b.encode(pic);
+        std::vector<SliceOut> sent;
+        for (int first : order) sent.push_back(slices[size_t(first)]);
+        b.append(sent);
+        r.info += tail_drop_status(k, order, n);
+    }
+    char flags[48];
+    snprintf(flags, sizeof flags, "error_pic=0\nerror_flags=0x%x\n", kFlagSliceOrder | kFlagUncovered);
+    r.info += flags;
+    r.stream = b.stream;
+    return true;
+}
+
+bool build_tail_drop_1320_cavlc(CaseResult &r) { return build_tail_drop(r, false, {1, 3, 2, 0}, 0x7464); }
+bool build_tail_drop_1320_cabac(CaseResult &r) { return build_tail_drop(r, true, {1, 3, 2, 0}, 0x7465); }
+bool build_tail_drop_0321_cavlc(CaseResult &r) { return build_tail_drop(r, false, {0, 3, 2, 1}, 0x7466); }
+bool build_tail_drop_0321_cabac(CaseResult &r) { return build_tail_drop(r, true, {0, 3, 2, 1}, 0x7467); }
+
 }  // namespace
 
 // ============================================================================
@@ -834,6 +913,10 @@ const std::vector<CaseEntry> &synth_cases() {
         {"conceal_qp_full", "the equivalent stream with P_Skip", build_conceal_qp_full},
         {"conceal_qp_head", "first slice dropped, concealed at pic_init_qp", build_conceal_qp_head},
         {"conceal_qp_noref", "P picture without a reference, concealed at its slice QPs", build_conceal_qp_noref},
+        {"tail_drop_1320_cavlc", "single-macroblock slices in the order 1, 3, 2, 0, CAVLC", build_tail_drop_1320_cavlc},
+        {"tail_drop_1320_cabac", "single-macroblock slices in the order 1, 3, 2, 0, CABAC", build_tail_drop_1320_cabac},
+        {"tail_drop_0321_cavlc", "single-macroblock slices in the order 0, 3, 2, 1, CAVLC", build_tail_drop_0321_cavlc},
+        {"tail_drop_0321_cabac", "single-macroblock slices in the order 0, 3, 2, 1, CABAC", build_tail_drop_0321_cabac},
     };
     static const std::vector<CaseEntry> all = [] {
         std::vector<CaseEntry> list = cases;

@@ -61,6 +61,7 @@ bool Bench::irq() const { return top_->irq; }
 void Bench::tick() {
   AxiPorts ports;
   memory.drive(ports);
+  if (!in_reset_ && !psel_ && reset_request && reset_request(ports)) in_reset_ = true;
 
   // Inputs
   top_->m_axi_awready = ports.awready;

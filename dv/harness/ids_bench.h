@@ -3,6 +3,7 @@
 // ============================================================================
 #pragma once
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -48,6 +49,12 @@ class Bench {
 
   bool irq() const;
   bool in_reset() const { return in_reset_; }
+
+  // Asked in every cycle out of reset and between APB transfers, once the
+  // memory model has driven its outputs. True holds rst_n low at the edge
+  // that ends this cycle, the first edge of a hardware reset that
+  // hardware_reset() then completes.
+  std::function<bool(const AxiPorts &)> reset_request;
 
   uint64_t  cycle        = 0;
   uint64_t  last_transfer = 0;  // last cycle with an AXI handshake

@@ -43,6 +43,10 @@ static void usage() {
       "  --reset-hold N         cycles with rst_n low in the mid-run hardware reset\n"
       "  --reset-split write|read  instead, after --reset-cycles, between the two bursts\n"
       "                         of a deblocking spill record\n"
+      "  --reset-after-status-b K  reset-hard: instead, rst_n low at the edge that ends\n"
+      "                         cycle P+K, P the B handshake of the status record of\n"
+      "                         --reset-picture; K 0 puts it in the first cycle that offers\n"
+      "                         that B response, which is then not taken\n"
       "  --latency random|fixed random 20..300, or fixed 200 with no backpressure\n"
       "  --ready P              ready and valid percentage for random latency\n"
       "  --in-order             no reordering across IDs\n"
@@ -104,6 +108,8 @@ int main(int argc, char **argv) {
     else if (arg == "--reset-beats") options.reset_beats = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--reset-split") options.reset_split = next();
     else if (arg == "--reset-hold") options.reset_hold = std::atoi(next().c_str());
+    else if (arg == "--reset-after-status-b")
+      options.reset_after_status_b = std::atoi(next().c_str());
     else if (arg == "--hang") options.hang_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--mb-limit") options.mb_cycle_limit = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--seed") options.seed = std::strtoull(next().c_str(), nullptr, 0);
@@ -190,6 +196,14 @@ int main(int argc, char **argv) {
   if (!options.reset_split.empty() && options.reset_split != "write" &&
       options.reset_split != "read") {
     std::printf("FAIL %s: unknown reset split %s\n", name.c_str(), options.reset_split.c_str());
+    return 2;
+  }
+  if (options.reset_after_status_b >= 0 &&
+      (options.scenario != "reset-hard" || !options.reset_split.empty() ||
+       options.reset_after_status_b > 64)) {
+    std::printf("FAIL %s: --reset-after-status-b takes 0 to 64 and the reset-hard scenario "
+                "without --reset-split\n",
+                name.c_str());
     return 2;
   }
   if (options.reset_hold < 1) {

@@ -706,8 +706,12 @@ Job *Host::active_job() {
 
 bool Host::wait_irq(bool allow_reset) {
   uint64_t wait_start = bench_.cycle;
-  while (!bench_.irq()) {
+  while (!bench_.irq() || (allow_reset && status_reset_waits())) {
     bench_.tick();
+    if (allow_reset && status_reset_fired_) {
+      reset_fired_ = true;
+      return true;
+    }
     Job     *job  = active_job();
     uint64_t idle = bench_.cycle - std::max(bench_.last_transfer, wait_start);
     if (idle > options_.hang_cycles) {
@@ -735,7 +739,8 @@ bool Host::wait_irq(bool allow_reset) {
                             (unsigned long long)budget));
         return false;
       }
-      if (allow_reset && !reset_fired_ && job->picture == options_.reset_picture) {
+      if (allow_reset && !reset_fired_ && options_.reset_after_status_b < 0 &&
+          job->picture == options_.reset_picture) {
         bool     late  = bench_.cycle - job->start_cycle >= options_.reset_cycles;
         uint64_t split =
             options_.reset_split == "read" ? bench_.memory.split_reads : bench_.memory.split_writes;

@@ -35,6 +35,8 @@ struct HostOptions {
   uint64_t    reset_beats    = 40;
   int         reset_hold     = 8;  // cycles with rst_n low in a mid-run hardware reset
   std::string reset_split;  // write or read: reset between the bursts of a long spill record
+  int         reset_after_status_b = -1;  // hardware reset this many cycles after the status
+                                          // record's B handshake of the reset picture
   uint64_t    hang_cycles    = 100000;
   uint64_t    mb_cycle_limit = 4000;
   uint64_t    seed           = 1;
@@ -226,6 +228,10 @@ class Host {
   bool reject_case(int variant);
   bool descriptor_error_case(bool status_align);
   bool reset_in_picture(bool hard);
+  void arm_status_reset();
+  bool status_reset_due(const AxiPorts &ports);
+  bool status_reset_waits();
+  void check_status_reset();
   int  run_registers();
   void queue_rejected(uint32_t tag);
   void check_reset_values(const char *when);
@@ -291,6 +297,9 @@ class Host {
   int                        outputs_done_  = 0;
   uint64_t                   pic_done_seen_ = 0;
   bool                       reset_fired_   = false;
+  int                        status_reset_job_   = -1;  // job whose status B places the reset
+  bool                       status_reset_fired_ = false;
+  uint64_t                   status_reset_cycle_ = 0;
   uint64_t                   split_seen_    = 0;
   bool                       soft_reset_    = false;
   uint64_t                   writeback_beats_ = 0;

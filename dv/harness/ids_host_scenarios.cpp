@@ -340,9 +340,82 @@ int Host::run_reject() {
 }
 
 // ----------------------------------------------------------------------------
+// Hardware reset placed by a status record's B handshake
+// ----------------------------------------------------------------------------
+// With the B handshake in cycle P, QUEUE_HEAD and PIC_DONE move in P+2 and
+// PIC_COUNT, MB_COUNT and irq in P+3. The bench asks in every cycle, so the
+// edge that ends P+K is the reset's first.
+void Host::arm_status_reset() {
+  status_reset_job_   = -1;
+  status_reset_fired_ = false;
+  bench_.reset_request = [this](const AxiPorts &ports) { return status_reset_due(ports); };
+}
+
+bool Host::status_reset_due(const AxiPorts &ports) {
+  if (status_reset_fired_) return false;
+  if (status_reset_job_ < 0) {
+    for (size_t k = 0; k < jobs_.size(); ++k)
+      if (jobs_[k].picture == options_.reset_picture) status_reset_job_ = int(k);
+    if (status_reset_job_ < 0) return false;
+  }
+  const Job &job   = jobs_[size_t(status_reset_job_)];
+  int        delay = options_.reset_after_status_b;
+  // Status records are the only writes on IDs 0x00 to 0x03, and the open
+  // picture's is the only one outstanding
+  bool due = delay == 0 ? !job.status_written && first_open_ == status_reset_job_ &&
+                              ports.bvalid && ports.bid < 0x04
+                        : job.status_written && bench_.cycle == job.end_cycle + uint64_t(delay);
+  if (due) {
+    status_reset_fired_ = true;
+    status_reset_cycle_ = bench_.cycle;
+  }
+  return due;
+}
+
+// True from the B handshake until the reset cycle, so that the interrupt of
+// P+3 is not serviced ahead of a later reset
+bool Host::status_reset_waits() {
+  if (options_.reset_after_status_b < 0 || status_reset_fired_ || status_reset_job_ < 0)
+    return false;
+  const Job &job   = jobs_[size_t(status_reset_job_)];
+  int        delay = options_.reset_after_status_b;
+  if (!job.status_written) return false;
+  if (delay == 0 || bench_.cycle > job.end_cycle + uint64_t(delay)) {
+    report_.fail(format("the reset at P+%d of picture %d's status record was not placed, the B "
+                        "handshake fell in cycle %llu",
+                        delay, options_.reset_picture, (unsigned long long)job.end_cycle));
+    status_reset_job_ = -1;
+    return false;
+  }
+  return true;
+}
+
+// The record written before the reset is whole. Every register was compared
+// with its reset value from the first cycle after the reset.
+void Host::check_status_reset() {
+  const Job &job   = jobs_[size_t(status_reset_job_)];
+  int        delay = options_.reset_after_status_b;
+  if (delay > 0 && status_reset_cycle_ != job.end_cycle + uint64_t(delay))
+    report_.fail(format("reset in cycle %llu, expected P+%d with P %llu",
+                        (unsigned long long)status_reset_cycle_, delay,
+                        (unsigned long long)job.end_cycle));
+  if (delay == 0 && job.status_written)
+    report_.fail("the status record's B response was taken in the reset cycle");
+  std::string where = delay ? format("P+%d, P the B handshake of", delay)
+                            : std::string("with the B response offered and not taken, of");
+  report_.info(format("hardware reset at the edge that ends cycle %llu, %s picture %d's status "
+                      "record",
+                      (unsigned long long)status_reset_cycle_, where.c_str(), job.picture));
+  check_status_record(job);
+  cover(format("hard_reset_status_b_plus_%d", delay));
+}
+
+// ----------------------------------------------------------------------------
 // Resets in the middle of a picture
 // ----------------------------------------------------------------------------
 bool Host::reset_in_picture(bool hard) {
+  bool status_placed = hard && options_.reset_after_status_b >= 0;
+  if (status_placed) arm_status_reset();
   if (!run_decode(true)) return false;
   if (!reset_fired_) {
     report_.fail(format("the reset condition never held in picture %d", options_.reset_picture));
@@ -368,9 +441,12 @@ bool Host::reset_in_picture(bool hard) {
   if (bench_.memory.outstanding_writes()) cover(kind + "_reset_writes_outstanding");
   if (writeback_beats_) cover(kind + "_reset_after_pixels");
   if (hard) {
-    bench_.hardware_reset(options_.reset_hold);
+    // A reset placed by the bench has had its first cycle
+    bench_.hardware_reset(options_.reset_hold - (status_placed ? 1 : 0));
+    bench_.reset_request = nullptr;
     check_after_hardware_reset();
     check_reset_values("after a hardware reset in a picture");
+    if (status_placed) check_status_reset();
     reset_host_state(true);
     configure_block();
   } else {

@@ -34,12 +34,19 @@ static void usage() {
       "  --access-units         a picture's byte stream holds its whole access unit\n"
       "                         (parameter sets, SEI, filler, zero bytes), not its\n"
       "                         slice NAL units alone\n"
+      "  --picture-by-header    a picture starts at a slice whose header differs from the\n"
+      "                         slice before it (clause 7.4.1.2.4), so its slices may come\n"
+      "                         in any order; else at first_mb_in_slice 0\n"
       "  --reset-picture N      picture in which a reset scenario fires\n"
       "  --reset-cycles N       cycles into that picture\n"
       "  --reset-beats N        or after N frame write beats of it\n"
       "  --reset-hold N         cycles with rst_n low in the mid-run hardware reset\n"
       "  --reset-split write|read  instead, after --reset-cycles, between the two bursts\n"
       "                         of a deblocking spill record\n"
+      "  --reset-after-status-b K  reset-hard: instead, rst_n low at the edge that ends\n"
+      "                         cycle P+K, P the B handshake of the status record of\n"
+      "                         --reset-picture; K 0 puts it in the first cycle that offers\n"
+      "                         that B response, which is then not taken\n"
       "  --latency random|fixed random 20..300, or fixed 200 with no backpressure\n"
       "  --ready P              ready and valid percentage for random latency\n"
       "  --in-order             no reordering across IDs\n"
@@ -95,11 +102,14 @@ int main(int argc, char **argv) {
     else if (arg == "--fifo-buffers") options.lifo_buffers = false;
     else if (arg == "--pictures") options.max_pictures = std::atoi(next().c_str());
     else if (arg == "--access-units") options.access_units = true;
+    else if (arg == "--picture-by-header") options.picture_by_header = true;
     else if (arg == "--reset-picture") options.reset_picture = std::atoi(next().c_str());
     else if (arg == "--reset-cycles") options.reset_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--reset-beats") options.reset_beats = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--reset-split") options.reset_split = next();
     else if (arg == "--reset-hold") options.reset_hold = std::atoi(next().c_str());
+    else if (arg == "--reset-after-status-b")
+      options.reset_after_status_b = std::atoi(next().c_str());
     else if (arg == "--hang") options.hang_cycles = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--mb-limit") options.mb_cycle_limit = std::strtoull(next().c_str(), nullptr, 0);
     else if (arg == "--seed") options.seed = std::strtoull(next().c_str(), nullptr, 0);
@@ -186,6 +196,14 @@ int main(int argc, char **argv) {
   if (!options.reset_split.empty() && options.reset_split != "write" &&
       options.reset_split != "read") {
     std::printf("FAIL %s: unknown reset split %s\n", name.c_str(), options.reset_split.c_str());
+    return 2;
+  }
+  if (options.reset_after_status_b >= 0 &&
+      (options.scenario != "reset-hard" || !options.reset_split.empty() ||
+       options.reset_after_status_b > 64)) {
+    std::printf("FAIL %s: --reset-after-status-b takes 0 to 64 and the reset-hard scenario "
+                "without --reset-split\n",
+                name.c_str());
     return 2;
   }
   if (options.reset_hold < 1) {

@@ -84,7 +84,11 @@ after the previous picture's last slice, or from the picture's first slice
 when there is none, to the start of the next access unit. The first picture
 starts at the first byte of the file and the last one ends at its last byte.
 Parameter sets, SEI, filler data, NAL units of ignored types and every zero
-byte between NAL units then reach the block unchanged. SPS and PPS are parsed when they arrive, the VUI as far as
+byte between NAL units then reach the block unchanged. With
+``--picture-by-header`` a picture starts instead at a slice whose header
+differs from the previous one by the first-slice rules of ITU-T H.264, clause
+7.4.1.2.4, so that a picture whose slices arrive out of order is kept whole.
+SPS and PPS are parsed when they arrive, the VUI as far as
 max_dec_frame_buffering. Scaling lists are resolved with the fall-back rules of
 ITU-T H.264, Table 7-2 (rule A when the SPS sends no matrix, rule B
 otherwise), mapped to raster order with the frame zig-zag scan, and written to
@@ -624,6 +628,14 @@ The rows ``registers-reset1`` and ``reset-hard-edge`` hold ``rst_n`` low for a
 single edge (``--reset-hold 1``), the shortest reset that section 3.1 allows.
 After a hardware reset in a picture every register, the counters included, is
 compared with its reset value before the block is configured again.
+
+The ``reset-status-b*`` rows place a one-edge reset at the edge that ends
+cycle P + K, where P is the B handshake of a status record and K is 0 to 4
+(``--reset-after-status-b``). QUEUE_HEAD has then advanced and
+PIC_COUNT, depending on K, may not have. The testbench reads a register in the
+first cycle after the reset, compares every register with its reset value,
+checks the record that was written and decodes the stream again. The
+``-queue2`` rows have the next picture fetched or in flight at that edge.
 
 ``reset-edge-trunc`` times its one-edge reset so that the first cycle after
 ``rst_n`` rises is the cycle in which the truncated slice of picture 1 is
@@ -1181,6 +1193,19 @@ also runs every check of section 3.
        register at its reset value with no completion counted
      - unit
      - F6, R3, Rst
+   * - ``reset-status-b0`` to ``reset-status-b4``, ``-queue2``, ``-small``
+     - a one-edge hardware reset 0 to 4 cycles after a status record's B
+       handshake, with one or two pictures queued, on both builds
+     - default
+     - Rst
+   * - ``sg-tail-drop-*``
+     - 2x2-macroblock pictures of one slice per macroblock sent in the orders
+       1, 3, 2, 0 and 0, 3, 2, 1 (CAVLC and CABAC, I and P, both builds,
+       harness seeds 1 to 4), where two slices are dropped after the last
+       macroblock, so SLICE_COUNT must read 2 with SLICE_DROP and MB_COUNT
+       set
+     - full
+     - R6
    * - ``reset-hard-small``, ``reset-soft-small``
      - both resets on the small build in picture 2
      - full

@@ -146,6 +146,7 @@ struct Job {
   uint64_t start_cycle    = 0;
   uint64_t end_cycle      = 0;
   uint64_t ref_beats      = 0;
+  std::map<uint32_t, uint64_t> colocated_bytes;  // co-located read bytes by reference slot
   std::vector<uint8_t> luma_writes;
   std::vector<uint8_t> chroma_writes;
   std::vector<uint8_t> motion_writes;
@@ -193,6 +194,7 @@ class Host {
   void        on_dropped_beat(uint32_t id, uint64_t addr, const uint8_t *data, uint32_t strb);
   void        check_whole_read_errors(const Job &job);
   void        check_write_coverage(Job &job);
+  void        check_colocated_reads(const Job &job);
   Job        *active_job();
 
   // Error injection

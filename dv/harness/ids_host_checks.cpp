@@ -102,8 +102,12 @@ std::string Host::check_access(const Access &access) {
     if (id < 0x10) return "read on a write-back ID";
     if (!job) return "read with no open picture";
     if (id < 0x18) {
-      for (const SlotEntry &entry : job->table)
-        if (is_reference(entry) && inside(entry.motion_base, motion_size)) return "";
+      for (uint32_t slot = 0; slot < kSlotCount; ++slot) {
+        const SlotEntry &entry = job->table[slot];
+        if (!is_reference(entry) || !inside(entry.motion_base, motion_size)) continue;
+        job->colocated_bytes[slot] += end - begin;
+        return "";
+      }
       return "co-located read outside the motion buffers of the references of " + picture;
     }
     if (id < 0x20) {
@@ -185,6 +189,7 @@ void Host::on_write_response(uint32_t id, uint64_t addr) {
   ref_mark_           = bench_.memory.read_beats[3];
   if (job->picture >= 0 && pictures_[job->picture].type != 'I') ref_beats_pb_ += job->ref_beats;
   check_write_coverage(*job);
+  check_colocated_reads(*job);
   writeback_beats_ = 0;
   first_open_++;
   if (first_open_ < int(jobs_.size())) {
@@ -292,6 +297,44 @@ void Host::check_write_coverage(Job &job) {
                         "than once, first in MB %zu",
                         job.picture, (unsigned long long)missing, (unsigned long long)repeated,
                         first / (IDS_COL_RECORD_BYTES / 16)));
+}
+
+// A macroblock of a B slice reads at most its own record of the slice's
+// RefPicList1[0], or both records of its co-located pair in an MBAFF frame
+// (Interface Specification, section 6.5), and P and I slices read none. The
+// picture's co-located reads therefore stay within one buffer per B slice,
+// two in an MBAFF frame, which allows for records fetched ahead across a
+// slice boundary and for slices that the block drops.
+void Host::check_colocated_reads(const Job &job) {
+  if (job.picture < 0) return;
+  const CodedPicture &coded = pictures_[job.picture];
+  uint64_t            b_slices = 0;
+  for (const SliceHeader &slice : coded.slices) b_slices += slice.slice_type == 1 ? 1 : 0;
+  uint64_t buffer_bytes = uint64_t(IDS_COL_RECORD_BYTES) * job.width_mbs * job.height_mbs;
+  uint64_t reads_per_record = coded.sps.mb_adaptive_frame_field ? 2 : 1;
+  uint64_t bound = b_slices * reads_per_record * buffer_bytes;
+  uint64_t total = 0;
+  std::string buffers;
+  for (const auto &entry : job.colocated_bytes) {
+    total += entry.second;
+    int owner = -1;
+    for (size_t k = 0; k < jobs_.size() && &jobs_[k] != &job; ++k)
+      if (jobs_[k].table[jobs_[k].cur_slot].motion_base == job.table[entry.first].motion_base)
+        owner = jobs_[k].picture;
+    buffers += format(", slot %u (picture %d) %llu", entry.first, owner,
+                      (unsigned long long)entry.second);
+  }
+  if (total > bound)
+    report_.fail(format("picture %d (type %c): %llu bytes of co-located records read, bound %llu "
+                        "(%llu B slices x %llu-byte buffer%s)%s",
+                        job.picture, coded.type, (unsigned long long)total,
+                        (unsigned long long)bound, (unsigned long long)b_slices,
+                        (unsigned long long)buffer_bytes, reads_per_record > 1 ? " x 2, MBAFF" : "",
+                        buffers.c_str()));
+  else if (total)
+    report_.info(format("picture %d (type %c): %llu bytes of co-located records read, bound %llu%s",
+                        job.picture, coded.type, (unsigned long long)total,
+                        (unsigned long long)bound, buffers.c_str()));
 }
 
 // ----------------------------------------------------------------------------

@@ -658,7 +658,10 @@ slot's motion buffer, the record of macroblock address a at MOTION_BASE + 128 x 
 In an MBAFF frame a is the standard's macroblock address (2 x pair + bottom). The
 buffer is 128 x WIDTH_MBS x HEIGHT_MBS bytes. The block reads the records of a
 reference slot's buffer when it decodes B slices. In an MBAFF frame a direct
-macroblock reads the records of both macroblocks of the co-located pair.
+macroblock reads the records of both macroblocks of the co-located pair. A B
+slice reads no more than the buffer's size from it, and no more than twice
+that in an MBAFF frame, so a record is never fetched again and again while the
+slice waits for it.
 
 The record has 16 block entries of 8 bytes, entry b at 8 x b, where b is the 4x4
 luma block index of ITU-T H.264, clause 6.4.3. Every entry is written, whatever

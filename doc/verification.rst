@@ -579,6 +579,10 @@ channel, ID and address. The checks are listed below.
    * - every 16-byte segment of the width written exactly once per picture,
        every motion record beat written exactly once
      - section 6.6 and 6.5
+   * - co-located bytes read by a picture no more than its number of B
+       slices times 128 x WIDTH_MBS x HEIGHT_MBS, twice that in an MBAFF
+       frame, checked at its status record's B response
+     - section 6.5
    * - the status record AW issued only after every frame and motion write
        has its B response, QUEUE_HEAD passing a picture only after its
        status record's B response
@@ -1193,6 +1197,17 @@ also runs every check of section 3.
        register at its reset value with no completion counted
      - unit
      - F6, R3, Rst
+   * - ``tall-4096-*``
+     - pictures of 256 macroblock rows, one and two columns wide, CAVLC,
+       CABAC and MBAFF, each followed by further pictures, both builds
+     - default
+     - R4, R6
+   * - ``colocated-once-*``
+     - IPB with spatial direct and one reference per list at 320x160,
+       480x192 and 640x368, fixed 200-cycle latency, against the cycle
+       targets and the co-located read bound of section 3.2
+     - later
+     - R5, R1
    * - ``reset-status-b0`` to ``reset-status-b4``, ``-queue2``, ``-small``
      - a one-edge hardware reset 0 to 4 cycles after a status record's B
        handshake, with one or two pictures queued, on both builds

@@ -45,9 +45,9 @@ Deblocking follows clause 8.7 for mixed edges, taking bS and qPp row by row
 on a left edge beside a pair of the other kind and filtering the top edge of
 a frame macroblock under a field pair once per field.
 
-The following are rejected with an unsupported flag: field pictures, data
-partitioning, slice groups, bit depths above 8, chroma formats other than
-4:2:0 and transform bypass. Gaps in frame_num are not filled with non-existing
+The following are rejected with an unsupported flag: field pictures, SP and
+SI slices, data partitioning, slice groups, bit depths above 8, chroma formats
+other than 4:2:0 and transform bypass. Gaps in frame_num are not filled with non-existing
 frames.
 
 3. Command Line
@@ -96,8 +96,8 @@ MBAFF      After SLICE in an MBAFF frame: first_addr (the address of the first
 REFMOD     One ref_pic_list_modification operation: list, idc and value.
 MMCO       One memory_management_control_operation and its arguments.
 REFLIST    One final reference list entry: list, idx, slot, pic (a unique picture
-           identity), poc, frame_num and long_term, and in an MBAFF frame
-           poc_top and poc_bottom.
+           identity), poc, frame_num and long_term (0 for a filled entry), and
+           in an MBAFF frame poc_top and poc_bottom.
 WPDENOM    luma_log2_weight_denom and chroma_log2_weight_denom.
 WP         One pred_weight_table entry: list, idx, flags, weights and offsets.
 MB         Syntax of one macroblock: slice, type, mb_type, cbp, qp_delta,
@@ -119,7 +119,8 @@ RES        Residual samples of one 4x4 block, same layout as PRED.
 MBBITS     With ``--mb-bits``, after the lines of a coded CAVLC macroblock: start
            (the first bit of mb_type) and end (the bit after its last), in
            the RBSP of its slice NAL unit without the NAL header byte.
-ERR        A closed slice or a dropped slice, with the error flags.
+ERR        A closed slice, a dropped slice or a failed slice header, with the
+           error flags.
 CONCEAL    A concealed macroblock, its QP and the reference slot used.
 BINS       Per slice, the number of regular, bypass and terminate bins.
 BIN        With ``--bins``, one decoded bin: ctx (ctxIdx, ``bypass`` or 276 for
@@ -160,8 +161,9 @@ per picture on standard error and in the PIC trace line.
 Bit      Name               Cause
 =======  =================  ================================================================
 0x001    syntax             Invalid code or value out of range in slice data or a header.
-0x002    truncated          CAVLC syntax read the rbsp_stop_one_bit, the CABAC engine read a
-                            later bit, or data ran past the end of the NAL unit.
+0x002    truncated          CAVLC syntax or a slice header field read the rbsp_stop_one_bit,
+                            the CABAC engine read a later bit, or data ran past the end of
+                            the NAL unit.
 0x004    mb_overrun         Macroblock count ran past the end of the picture.
 0x008    cabac_end          end_of_slice_flag equal to 1 before the byte of the stop bit.
 0x010    slice_order        first_mb_in_slice not above the last macroblock decoded or concealed.
@@ -194,6 +196,25 @@ is one past the rbsp_stop_one_bit, or lies in the stop bit's byte, since an
 encoder may pad the arithmetic code word up to that byte. Trailing zero bytes
 and cabac_zero_words after the stop bit are legal.
 
+Data after the last macroblock of the picture flags the slice as mb_overrun.
+A CAVLC P or B slice whose last macroblock was coded first reads one more
+mb_skip_run, and when that read fails the slice is flagged as truncated or
+syntax instead, by the rules of CAVLC slice data.
+
+A slice header that fails to parse drops its slice with the flag of the first
+field that failed, and the slice is not taken. A field that reads the
+rbsp_stop_one_bit or a later bit fails as truncated. An exp-Golomb code with
+more than 31 leading zeros fails as truncated when the stop bit lies within its
+first 33 bits and as syntax otherwise. A value out of range fails as syntax,
+including an abs_diff_pic_num_minus1 of MaxPicNum or more and more
+ref_pic_list_modification operations than active entries (ITU-T H.264, clause
+7.4.3.1). A field picture or an SP or SI slice fails as unsupported at its
+field_pic_flag or slice_type. A first_mb_in_slice outside the picture fails as
+slice_order as soon as it is read, so the rest of that header is neither
+parsed nor used for the picture. The size is that of the picture being
+decoded, and before the first picture that of the parameter sets the header
+names.
+
 A concealed macroblock is an inter macroblock with zero motion and no
 residual. Its samples are copied from the co-located samples of the nearest
 reference picture, which is the reference with the smallest absolute picture
@@ -210,7 +231,7 @@ macroblock decoded in the slice, or SliceQPY when none was decoded. The
 mb_qp_delta of the macroblock that failed does not count, because that
 macroblock is concealed. Macroblocks that no slice covered take the QP and
 filter parameters of the last slice taken before them in the picture, in the
-same way. Ahead of the first slice taken they take pic_init_qp
+same way, and belong to that slice in deblocking. Ahead of the first slice taken they take pic_init_qp
 (26 + pic_init_qp_minus26) and otherwise belong to that slice in deblocking,
 with its filter parameters, so under disable_deblocking_filter_idc 2 the edge
 between them and its macroblocks is filtered. The chroma QPs follow from the
@@ -235,12 +256,20 @@ outside the picture or below the position reached, which is the address after
 the last macroblock decoded or concealed. Uncovered macroblocks concealed at a
 slice start count as concealed. A failed macroblock and the rest of its slice
 do not, so a slice that starts at the failed macroblock is decoded and every
-slice that starts below it is dropped. A reference list entry inside the
-active list that holds no picture is filled with the concealment reference. A
-P or B slice without any reference
-picture is closed at its first macroblock. Coefficients after scaling and all
-intermediate values of the inverse transforms are saturated to the range
--32768 to 32767.
+slice that starts below it is dropped.
+
+Every slice header that parses builds its reference lists, also when its slice
+is then dropped below the position reached. A list entry inside the active
+list that holds no picture flags missing_ref and is filled with the reference
+nearest to the picture order count of its slice header, by the rule for
+concealment. The filled entry counts as a short-term reference with that
+picture's picture order count, also when the picture is long-term, which
+matters for temporal direct prediction and implicit weights. A
+ref_pic_list_modification operation that names a picture absent from the DPB
+still inserts its entry and shifts the list (clause 8.2.4.3), and the entry is
+filled in the same way. A P or B slice without any reference picture is closed
+at its first macroblock. Coefficients after scaling and all intermediate values
+of the inverse transforms are saturated to the range -32768 to 32767.
 
 6. C Interface
 ==============

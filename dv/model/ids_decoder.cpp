@@ -61,16 +61,19 @@ bool Decoder::is_new_picture(const SliceHeader &sh) const {
 void Decoder::handle_slice(const NalUnit &nal) {
     BitReader   r(nal.rbsp.data(), nal.rbsp.size());
     SliceHeader sh;
-    if (!parse_slice_header(r, nal, sh)) {
-        pic_errors_ |= kErrSyntax;
-        if (opt_.log) fprintf(opt_.log, "ids_model: bad slice header dropped\n");
+    if (int fail = parse_slice_header(r, nal, sh)) {
+        pic_errors_ |= fail;
+        if (opt_.log)
+            fputs(fail == kErrUnsupported ? "ids_model: field pictures, SP and SI slices are not supported\n"
+                                          : "ids_model: bad slice header dropped\n",
+                  opt_.log);
+        if (opt_.trace) fprintf(opt_.trace, "ERR slice header flags=0x%x\n", fail);
         return;
     }
     const Pps &pps = pps_[sh.pps_id];
     const Sps &sps = sps_[pps.sps_id];
-    if (sh.field_pic || sps.chroma_format_idc != 1 || sps.bit_depth_luma != 8 || sps.bit_depth_chroma != 8 ||
-        sps.transform_bypass) {
-        fprintf(opt_.log, "ids_model: field pictures and formats other than 8-bit 4:2:0 are not supported\n");
+    if (sps.chroma_format_idc != 1 || sps.bit_depth_luma != 8 || sps.bit_depth_chroma != 8 || sps.transform_bypass) {
+        fprintf(opt_.log, "ids_model: formats other than 8-bit 4:2:0 are not supported\n");
         pic_errors_ |= kErrUnsupported;
         return;
     }
@@ -82,6 +85,11 @@ void Decoder::handle_slice(const NalUnit &nal) {
     }
     prev_sh_      = sh;
     have_prev_sh_ = true;
+
+    // Every header that parses builds its lists, so that a slice dropped
+    // below reports its missing entries as well.
+    init_ref_lists(sh);
+    modify_ref_lists(sh);
 
     // slice order; first_mb_in_slice counts pairs in MBAFF
     int first_addr = sh.first_mb * (mbaff_ ? 2 : 1);
@@ -104,9 +112,6 @@ void Decoder::handle_slice(const NalUnit &nal) {
     slices_.push_back(si);
     closed_at_ = -1;
 
-    init_ref_lists(sh);
-    modify_ref_lists(sh);
-
     // implicit weights (clause 8.4.2.3.1)
     if (sh.type() == 1 && pps.weighted_bipred_idc == 2) {
         for (int i = 0; i < int(ref_list_[0].size()); ++i)
@@ -116,7 +121,7 @@ void Decoder::handle_slice(const NalUnit &nal) {
                 if (p0 && p1) {
                     int tb = clip3(-128, 127, cur_poc_ - p0->poc);
                     int td = clip3(-128, 127, p1->poc - p0->poc);
-                    if (td != 0 && !p0->long_ref && !p1->long_ref) {
+                    if (td != 0 && !ref_long_[0][i] && !ref_long_[1][j]) {
                         int tx  = (16384 + std::abs(td / 2)) / td;
                         int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);
                         if ((dsf >> 2) >= -64 && (dsf >> 2) <= 128) {
@@ -188,6 +193,7 @@ void Decoder::start_picture(const SliceHeader &sh) {
     num_mbs_    = width_mbs_ * height_mbs_;
     mbs_.assign(num_mbs_, MbData{});
     slices_.clear();
+    head_concealed_  = false;
     slice_num_       = -1;
     last_decoded_mb_ = -1;
     closed_at_       = -1;
@@ -279,39 +285,38 @@ void Decoder::conceal_mb(int addr, int slice) {
     if (opt_.trace) fprintf(opt_.trace, "CONCEAL %d qp=%d ref=%d\n", addr, mb.qp, ref ? ref->slot : -1);
 }
 
-// Conceal [from, to); uses the closed slice when there is one
+// Conceal [from, to) as part of the last slice taken, closed or not
 void Decoder::conceal_range(int from, int to, int flag) {
     if (from >= to) return;
 
-    // Uncovered macroblocks take the QP and filter parameters of the slice
-    // before them, and pic_init_qp ahead of the first slice taken.
-    SliceInfo si;
-    if (!slices_.empty()) si = slices_.back();
-    bool error_close = closed_at_ >= 0;
+    // Ahead of the first slice taken the macroblocks take pic_init_qp. They
+    // join that slice for deblocking once the picture is decoded, and stay
+    // apart until then, so that its macroblocks do not see them as
+    // neighbours.
     if (slices_.empty()) {
+        SliceInfo si;
         si.conceal_qp          = pps_active_->pic_init_qp;
         si.chroma_qp_offset[0] = pps_active_->chroma_qp_offset[0];
         si.chroma_qp_offset[1] = pps_active_->chroma_qp_offset[1];
-    }
-    // Macroblocks concealed after an error belong to the closed slice, so the
-    // deblocking of disable_deblocking_filter_idc 2 filters the edge between
-    // them. Macroblocks no slice covered form a region of their own.
-    int slice;
-    if (error_close && !slices_.empty()) {
-        slice = int(slices_.size()) - 1;
-    } else {
         slices_.push_back(si);
-        slice = int(slices_.size()) - 1;
+        slice_num_      = 0;
+        head_concealed_ = true;
     }
-    pic_errors_ |= error_close ? flag : (flag | kErrUncovered);
+    int slice = int(slices_.size()) - 1;
+    pic_errors_ |= closed_at_ >= 0 ? flag : (flag | kErrUncovered);
     for (int a = from; a < to; ++a) conceal_mb(a, slice);
     last_decoded_mb_ = to - 1;
-    slice_num_       = slice;
     closed_at_       = -1;
 }
 
 void Decoder::finish_picture() {
     if (last_decoded_mb_ + 1 < num_mbs_) conceal_range(last_decoded_mb_ + 1, num_mbs_, 0);
+
+    // head joins the first slice taken
+    if (head_concealed_ && slices_.size() > 1) {
+        for (auto &mb : mbs_)
+            if (mb.slice == 0) mb.slice = 1;
+    }
 
     // trace of samples before deblocking
     if (opt_.trace) {
@@ -443,7 +448,7 @@ void Decoder::trace_slice_header(const SliceHeader &sh) {
         for (int i = 0; i < int(ref_list_[list].size()); ++i) {
             const PicPtr &p = ref_list_[list][i];
             fprintf(t, "REFLIST list=%d idx=%d slot=%d pic=%d poc=%d frame_num=%d long_term=%d", list, i,
-                    p ? p->slot : -1, p ? p->id : -1, p ? p->poc : 0, p ? p->frame_num : 0, p ? int(p->long_ref) : 0);
+                    p ? p->slot : -1, p ? p->id : -1, p ? p->poc : 0, p ? p->frame_num : 0, int(ref_long_[list][i]));
             if (mbaff_) fprintf(t, " poc_top=%d poc_bottom=%d", p ? p->poc_top : 0, p ? p->poc_bottom : 0);
             fprintf(t, "\n");
         }

@@ -222,7 +222,8 @@ private:
     void parse_pps(BitReader &r);
 
     // ids_slice.cpp
-    bool parse_slice_header(BitReader &r, const NalUnit &nal, SliceHeader &sh);
+    int  parse_slice_header(BitReader &r, const NalUnit &nal, SliceHeader &sh);
+    bool first_mb_outside(uint32_t first_mb, const BitReader &r) const;
     void compute_poc(const SliceHeader &sh);
     void init_ref_lists(const SliceHeader &sh);
     void modify_ref_lists(const SliceHeader &sh);
@@ -309,6 +310,7 @@ private:
     bool           have_prev_sh_ = false;
     int            slice_num_    = -1;
     std::vector<SliceInfo> slices_;
+    bool           head_concealed_ = false;
     PicPtr         cur_;
     std::vector<MbData> mbs_;
     int            width_mbs_ = 0, height_mbs_ = 0, num_mbs_ = 0;
@@ -331,6 +333,7 @@ private:
     std::vector<PicPtr> dpb_;
     std::vector<PicPtr> out_queue_;
     std::vector<PicPtr> ref_list_[2];
+    bool ref_long_[2][32] = {};
     int  implicit_w_[32][32][2] = {};
 
     // entropy

@@ -364,7 +364,8 @@ void Decoder::decode_slice_data(BitReader &r) {
             error    = true;
             break;
         }
-        if (more && addr >= num_mbs_) {
+        // past the picture a CAVLC P or B slice reads one more mb_skip_run
+        if (more && addr >= num_mbs_ && (pps.cabac || sh_.type() == 2)) {
             err_flag = kErrMbOverrun;
             error    = true;
             break;
@@ -1436,7 +1437,7 @@ void Decoder::derive_direct(MbData &mb, int addr, int sub_lo, int sub_hi) {
         for (int i = 0; i < 16; ++i) g_done[i] = saved[i];
 
         // the vertical co-located vector is used unscaled here
-        bool col_short = col_pic && !col_pic->long_ref;
+        bool col_short = col_pic && !ref_long_[1][0];
         for (int s = sub_lo; s < sub_hi; ++s) {
             for (int k = 0; k < 4; ++k) {
                 int blk = s * 4 + k;
@@ -1505,7 +1506,7 @@ void Decoder::derive_direct(MbData &mb, int addr, int sub_lo, int sub_hi) {
             if (p0 && col_pic) {
                 int tb = clip3(-128, 127, poc_cur - poc0);
                 int td = clip3(-128, 127, poc1 - poc0);
-                if (!p0->long_ref && td != 0) {
+                if (!ref_long_[0][ref0 >> int(field)] && td != 0) {
                     int tx  = (16384 + std::abs(td / 2)) / td;
                     int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);
                     mv0x    = (dsf * cmx + 128) >> 8;

@@ -404,7 +404,7 @@ void Decoder::implicit_weights(int addr, int ref0, int ref1, int &w0, int &w1) c
     const PicPtr &p0 = field_ref(0, ref0, addr, par0);
     const PicPtr &p1 = field_ref(1, ref1, addr, par1);
     w0 = w1 = 32;
-    if (!p0 || !p1 || p0->long_ref || p1->long_ref) return;
+    if (!p0 || !p1 || ref_long_[0][ref0 >> 1] || ref_long_[1][ref1 >> 1]) return;
     int poc_cur = (addr & 1) ? cur_poc_bottom_ : cur_poc_top_;
     int poc0 = field_poc(*p0, par0), poc1 = field_poc(*p1, par1);
     int tb = clip3(-128, 127, poc_cur - poc0);

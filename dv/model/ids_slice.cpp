@@ -12,84 +12,176 @@ namespace ids {
 // ============================================================================
 // Slice header (clause 7.3.3)
 // ============================================================================
-bool Decoder::parse_slice_header(BitReader &r, const NalUnit &nal, SliceHeader &sh) {
+namespace {
+
+// Header fields that read the rbsp_stop_one_bit or a later bit fail the
+// header as truncated. An exp-Golomb code of more than 31 leading zeros is
+// illegal, and truncated only when the stop bit lies in its first 33 bits.
+// After a failure every read returns zero.
+class HeaderReader {
+public:
+    explicit HeaderReader(BitReader &r) : r_(r), stop_(r.stop_bit_pos()) {}
+
+    uint32_t u(int n) {
+        if (fail) return 0;
+        if (r_.pos() + n > stop_) {
+            fail = kErrTruncated;
+            return 0;
+        }
+        return r_.u(n);
+    }
+    bool bit() { return u(1) != 0; }
+    uint32_t ue() {
+        if (fail) return 0;
+        size_t start = r_.pos();
+        int zeros    = 0;
+        while (r_.bit() == 0) {
+            if (++zeros > 31) {
+                fail = (stop_ >= start && stop_ < start + 33) ? kErrTruncated : kErrSyntax;
+                return 0;
+            }
+        }
+        uint32_t value = zeros ? ((1u << zeros) - 1) + r_.u(zeros) : 0;
+        if (start + 2 * zeros >= stop_) {
+            fail = kErrTruncated;
+            return 0;
+        }
+        return value;
+    }
+    int se() {
+        uint32_t k = ue();
+        return (k & 1) ? int((k + 1) >> 1) : -int(k >> 1);
+    }
+
+    int fail = 0;
+
+private:
+    BitReader &r_;
+    size_t     stop_;
+};
+
+}  // namespace
+
+// The block takes the picture size from its parameter block. Before the
+// first picture the model takes it from the parameter sets that the header
+// names, read ahead of the header parse.
+bool Decoder::first_mb_outside(uint32_t first_mb, const BitReader &r) const {
+    uint64_t num_mbs = uint64_t(num_mbs_);
+    bool     mbaff   = mbaff_;
+    if (!cur_) {
+        BitReader ahead = r;
+        ahead.ue();
+        uint32_t pps_id = ahead.ue();
+        if (ahead.overrun() || pps_id > 255 || !pps_[pps_id].valid || !sps_[pps_[pps_id].sps_id].valid) return false;
+        const Sps &sps = sps_[pps_[pps_id].sps_id];
+        num_mbs        = uint64_t(sps.width_mbs) * uint64_t(sps.height_mbs);
+        mbaff          = sps.mbaff;
+    }
+    return uint64_t(first_mb) * (mbaff ? 2 : 1) >= num_mbs;
+}
+
+// Returns 0, or the error flag with which the header failed
+int Decoder::parse_slice_header(BitReader &r, const NalUnit &nal, SliceHeader &sh) {
+    HeaderReader h(r);
     sh             = SliceHeader{};
     sh.nal_type    = nal.type;
     sh.nal_ref_idc = nal.ref_idc;
-    sh.first_mb    = int(r.ue());
-    sh.slice_type  = int(r.ue());
-    sh.pps_id      = int(r.ue());
-    if (sh.pps_id > 255 || !pps_[sh.pps_id].valid) return false;
+
+    // a first_mb_in_slice outside the picture ends the parse
+    uint32_t first_mb = h.ue();
+    if (h.fail) return h.fail;
+    if (first_mb_outside(first_mb, r)) return kErrSliceOrder;
+    sh.first_mb = int(first_mb);
+
+    uint32_t slice_type = h.ue();
+    if (h.fail) return h.fail;
+    if (slice_type > 9) return kErrSyntax;
+    sh.slice_type = int(slice_type);
+    if (sh.type() > 2) return kErrUnsupported;
+    uint32_t pps_id = h.ue();
+    if (h.fail) return h.fail;
+    if (pps_id > 255 || !pps_[pps_id].valid || !sps_[pps_[pps_id].sps_id].valid) return kErrSyntax;
+    sh.pps_id      = int(pps_id);
     const Pps &pps = pps_[sh.pps_id];
     const Sps &sps = sps_[pps.sps_id];
-    if (!sps.valid) return false;
-    if (sh.type() > 2) return false;
 
-    sh.frame_num = int(r.u(sps.log2_max_frame_num));
-    if (!sps.frame_mbs_only) {
-        sh.field_pic = r.bit();
-        if (sh.field_pic) sh.bottom_field = r.bit();
-    }
-    if (sh.is_idr()) sh.idr_pic_id = int(r.ue());
+    sh.frame_num = int(h.u(sps.log2_max_frame_num));
+    if (!sps.frame_mbs_only) sh.field_pic = h.bit();
+    if (h.fail) return h.fail;
+    if (sh.field_pic) return kErrUnsupported;
+    if (sh.is_idr()) sh.idr_pic_id = int(h.ue());
     if (sps.poc_type == 0) {
-        sh.poc_lsb = int(r.u(sps.log2_max_poc_lsb));
-        if (pps.bottom_field_poc_present && !sh.field_pic) sh.delta_poc_bottom = r.se();
+        sh.poc_lsb = int(h.u(sps.log2_max_poc_lsb));
+        if (pps.bottom_field_poc_present) sh.delta_poc_bottom = h.se();
     }
     if (sps.poc_type == 1 && !sps.delta_poc_always_zero) {
-        sh.delta_poc[0] = r.se();
-        if (pps.bottom_field_poc_present && !sh.field_pic) sh.delta_poc[1] = r.se();
+        sh.delta_poc[0] = h.se();
+        if (pps.bottom_field_poc_present) sh.delta_poc[1] = h.se();
     }
-    if (pps.redundant_pic_cnt_present) sh.redundant_pic_cnt = int(r.ue());
-    if (sh.type() == 1) sh.direct_spatial = r.bit();
+    if (pps.redundant_pic_cnt_present) sh.redundant_pic_cnt = int(h.ue());
+    if (sh.type() == 1) sh.direct_spatial = h.bit();
 
     sh.num_ref_idx_active[0] = pps.num_ref_idx_default[0];
     sh.num_ref_idx_active[1] = pps.num_ref_idx_default[1];
     if (sh.type() != 2) {
-        sh.num_ref_override = r.bit();
-        if (sh.num_ref_override) {
-            sh.num_ref_idx_active[0] = int(r.ue()) + 1;
-            if (sh.type() == 1) sh.num_ref_idx_active[1] = int(r.ue()) + 1;
+        sh.num_ref_override = h.bit();
+        for (int list = 0; list < (sh.type() == 1 ? 2 : 1) && sh.num_ref_override; ++list) {
+            uint32_t minus1 = h.ue();
+            if (h.fail) return h.fail;
+            if (minus1 > 31) return kErrSyntax;
+            sh.num_ref_idx_active[list] = int(minus1) + 1;
         }
     }
+    if (h.fail) return h.fail;
     if (sh.type() != 1) sh.num_ref_idx_active[1] = 0;
     if (sh.type() == 2) sh.num_ref_idx_active[0] = 0;
-    if (sh.num_ref_idx_active[0] > 32 || sh.num_ref_idx_active[1] > 32) return false;
+    if (sh.num_ref_idx_active[0] > 32 || sh.num_ref_idx_active[1] > 32) return kErrSyntax;
 
-    // ref_pic_list_modification
+    // ref_pic_list_modification; abs_diff_pic_num_minus1 below MaxPicNum and
+    // at most one operation per active entry (clause 7.4.3.1)
+    uint32_t max_pic_num = 1u << sps.log2_max_frame_num;
     for (int list = 0; list < (sh.type() == 1 ? 2 : sh.type() == 0 ? 1 : 0); ++list) {
-        sh.modification_flag[list] = r.bit();
-        if (!sh.modification_flag[list]) continue;
-        for (int n = 0; n < 100; ++n) {
-            int idc = int(r.ue());
+        sh.modification_flag[list] = h.bit();
+        while (sh.modification_flag[list]) {
+            uint32_t idc = h.ue();
+            if (h.fail) return h.fail;
             if (idc == 3) break;
-            if (idc > 5 || r.overrun()) return false;
-            sh.modification[list].push_back({idc, int(r.ue())});
+            if (idc > 5 || int(sh.modification[list].size()) >= sh.num_ref_idx_active[list]) return kErrSyntax;
+            uint32_t value = h.ue();
+            if (h.fail) return h.fail;
+            if (idc < 2 && value >= max_pic_num) return kErrSyntax;
+            sh.modification[list].push_back({int(idc), int(value)});
         }
     }
 
     // pred_weight_table
     if ((pps.weighted_pred && sh.type() == 0) || (pps.weighted_bipred_idc == 1 && sh.type() == 1)) {
-        sh.luma_log2_wd   = int(r.ue());
-        sh.chroma_log2_wd = int(r.ue());
-        if (sh.luma_log2_wd > 7 || sh.chroma_log2_wd > 7) return false;
+        uint32_t luma_denom = h.ue();
+        if (h.fail) return h.fail;
+        if (luma_denom > 7) return kErrSyntax;
+        uint32_t chroma_denom = h.ue();
+        if (h.fail) return h.fail;
+        if (chroma_denom > 7) return kErrSyntax;
+        sh.luma_log2_wd   = int(luma_denom);
+        sh.chroma_log2_wd = int(chroma_denom);
         for (int list = 0; list < (sh.type() == 1 ? 2 : 1); ++list) {
             for (int i = 0; i < sh.num_ref_idx_active[list]; ++i) {
                 sh.luma_weight[list][i] = 1 << sh.luma_log2_wd;
                 sh.luma_offset[list][i] = 0;
-                sh.luma_weight_flag[list][i] = r.bit();
+                sh.luma_weight_flag[list][i] = h.bit();
                 if (sh.luma_weight_flag[list][i]) {
-                    sh.luma_weight[list][i] = r.se();
-                    sh.luma_offset[list][i] = r.se();
+                    sh.luma_weight[list][i] = h.se();
+                    sh.luma_offset[list][i] = h.se();
                 }
                 for (int c = 0; c < 2; ++c) {
                     sh.chroma_weight[list][i][c] = 1 << sh.chroma_log2_wd;
                     sh.chroma_offset[list][i][c] = 0;
                 }
-                sh.chroma_weight_flag[list][i] = r.bit();
+                sh.chroma_weight_flag[list][i] = h.bit();
                 if (sh.chroma_weight_flag[list][i]) {
                     for (int c = 0; c < 2; ++c) {
-                        sh.chroma_weight[list][i][c] = r.se();
-                        sh.chroma_offset[list][i][c] = r.se();
+                        sh.chroma_weight[list][i][c] = h.se();
+                        sh.chroma_offset[list][i][c] = h.se();
                     }
                 }
             }
@@ -99,36 +191,45 @@ bool Decoder::parse_slice_header(BitReader &r, const NalUnit &nal, SliceHeader &
     // dec_ref_pic_marking
     if (sh.nal_ref_idc != 0) {
         if (sh.is_idr()) {
-            sh.no_output_of_prior_pics = r.bit();
-            sh.long_term_reference     = r.bit();
+            sh.no_output_of_prior_pics = h.bit();
+            sh.long_term_reference     = h.bit();
         } else {
-            sh.adaptive_marking = r.bit();
+            sh.adaptive_marking = h.bit();
             if (sh.adaptive_marking) {
                 for (int n = 0; n < 100; ++n) {
+                    uint32_t op = h.ue();
+                    if (h.fail) return h.fail;
+                    if (op == 0) break;
+                    if (op > 6) return kErrSyntax;
                     Mmco m;
-                    m.op = int(r.ue());
-                    if (m.op == 0) break;
-                    if (m.op > 6 || r.overrun()) return false;
-                    if (m.op == 1 || m.op == 3) m.diff_pic_nums_minus1 = int(r.ue());
-                    if (m.op == 2) m.long_term_pic_num = int(r.ue());
-                    if (m.op == 3 || m.op == 6) m.long_term_frame_idx = int(r.ue());
-                    if (m.op == 4) m.max_long_term_idx_plus1 = int(r.ue());
+                    m.op = int(op);
+                    if (m.op == 1 || m.op == 3) m.diff_pic_nums_minus1 = int(h.ue());
+                    if (m.op == 2) m.long_term_pic_num = int(h.ue());
+                    if (m.op == 3 || m.op == 6) m.long_term_frame_idx = int(h.ue());
+                    if (m.op == 4) m.max_long_term_idx_plus1 = int(h.ue());
                     sh.mmco.push_back(m);
                 }
             }
         }
     }
-    if (pps.cabac && sh.type() != 2) sh.cabac_init_idc = int(r.ue());
-    sh.slice_qp_delta = r.se();
+    if (pps.cabac && sh.type() != 2) {
+        uint32_t init_idc = h.ue();
+        if (h.fail) return h.fail;
+        if (init_idc > 2) return kErrSyntax;
+        sh.cabac_init_idc = int(init_idc);
+    }
+    sh.slice_qp_delta = h.se();
     if (pps.deblocking_control) {
-        sh.disable_deblocking = int(r.ue());
+        uint32_t idc = h.ue();
+        if (h.fail) return h.fail;
+        if (idc > 2) return kErrSyntax;
+        sh.disable_deblocking = int(idc);
         if (sh.disable_deblocking != 1) {
-            sh.alpha_offset = r.se() * 2;
-            sh.beta_offset  = r.se() * 2;
+            sh.alpha_offset = h.se() * 2;
+            sh.beta_offset  = h.se() * 2;
         }
     }
-    if (sh.cabac_init_idc > 2 || sh.disable_deblocking > 2) return false;
-    return !r.overrun();
+    return h.fail;
 }
 
 // ============================================================================
@@ -252,10 +353,11 @@ void Decoder::modify_ref_lists(const SliceHeader &sh) {
         int active = sh.num_ref_idx_active[list];
         auto &rl   = ref_list_[list];
         if (sh.modification_flag[list]) {
+            // A picture that is not in the DPB still takes its entry and
+            // shifts the list (clause 8.2.4.3), and the entry is filled below.
             rl.resize(active + 1);
             int pred = curr_pic_num, idx = 0;
             for (auto &op : sh.modification[list]) {
-                if (idx >= active) break;
                 PicPtr pic;
                 if (op.first < 2) {
                     int abs_diff = op.second + 1;
@@ -266,10 +368,6 @@ void Decoder::modify_ref_lists(const SliceHeader &sh) {
                     int pic_num = (no_wrap > curr_pic_num) ? no_wrap - max_pic_num : no_wrap;
                     for (auto &p : dpb_)
                         if (p->short_ref && p->frame_num_wrap == pic_num) pic = p;
-                    if (!pic) {
-                        pic_errors_ |= kErrMissingRef;
-                        continue;
-                    }
                     for (int c = active; c > idx; --c) rl[c] = rl[c - 1];
                     rl[idx++] = pic;
                     int n = idx;
@@ -278,10 +376,6 @@ void Decoder::modify_ref_lists(const SliceHeader &sh) {
                 } else if (op.first == 2) {
                     for (auto &p : dpb_)
                         if (p->long_ref && p->long_term_idx == op.second) pic = p;
-                    if (!pic) {
-                        pic_errors_ |= kErrMissingRef;
-                        continue;
-                    }
                     for (int c = active; c > idx; --c) rl[c] = rl[c - 1];
                     rl[idx++] = pic;
                     int n = idx;
@@ -293,13 +387,16 @@ void Decoder::modify_ref_lists(const SliceHeader &sh) {
         rl.resize(active);
     }
 
-    // entries with no picture take the concealment reference
+    // An entry with no picture takes the reference nearest to the slice's
+    // POC and counts as a short-term reference, also when that picture is
+    // long-term.
     for (int list = 0; list < 2; ++list) {
-        for (auto &p : ref_list_[list]) {
-            if (!p) {
-                p = concealment_ref();
-                pic_errors_ |= kErrMissingRef;
-            }
+        for (int i = 0; i < int(ref_list_[list].size()); ++i) {
+            PicPtr &p          = ref_list_[list][i];
+            ref_long_[list][i] = p && p->long_ref;
+            if (p) continue;
+            p = concealment_ref();
+            pic_errors_ |= kErrMissingRef;
         }
     }
 }

@@ -154,7 +154,8 @@ from there up to the next start code belong to no NAL unit and are skipped,
 which covers trailing zero bytes as well as the rest of a NAL unit that a run
 of zero bytes has cut. In a slice cut this way the last one bit of the bytes
 kept counts as the rbsp_stop_one_bit, so reading on past it flags the slice as
-truncated. The error flags are listed below. They are reported
+truncated. A NAL unit whose forbidden_zero_bit is 1 is skipped and flagged as
+syntax. The error flags are listed below. They are reported
 per picture on standard error and in the PIC trace line.
 
 =======  =================  ================================================================
@@ -195,6 +196,15 @@ end_of_slice_flag check passes when the bit position after the terminating bin
 is one past the rbsp_stop_one_bit, or lies in the stop bit's byte, since an
 encoder may pad the arithmetic code word up to that byte. Trailing zero bytes
 and cabac_zero_words after the stop bit are legal.
+
+CAVLC slice data is read as the block reads it, from the 64 bits ahead of the
+position. An exp-Golomb code with more than 16 leading zeros, a level_prefix
+above 32 and a coeff_token, total_zeros or run_before that matches no code are
+illegal. An illegal code flags the slice as truncated when the bits it would
+take reach the stop bit or pass those 64 bits, and as syntax otherwise. It
+would take 2n + 1 bits for n leading zeros, the zeros of a level_prefix and
+the bit after them, 16 bits for a coeff_token (8 for chroma DC and 6 for nC of
+8 or more), 9 for a total_zeros and 11 for a run_before.
 
 Data after the last macroblock of the picture flags the slice as mb_overrun.
 A CAVLC P or B slice whose last macroblock was coded first reads one more

@@ -37,8 +37,9 @@ std::vector<NalUnit> split_annexb(const uint8_t *data, size_t size) {
         if (end <= begin) continue;
 
         NalUnit nal;
-        nal.ref_idc = (data[begin] >> 5) & 3;
-        nal.type    = data[begin] & 31;
+        nal.forbidden = (data[begin] >> 7) != 0;
+        nal.ref_idc   = (data[begin] >> 5) & 3;
+        nal.type      = data[begin] & 31;
         nal.rbsp.reserve(end - begin);
 
         // emulation prevention

@@ -11,6 +11,7 @@ namespace ids {
 struct NalUnit {
     int                  type      = 0;
     int                  ref_idc   = 0;
+    bool                 forbidden = false;
     std::vector<uint8_t> rbsp;
 };
 

@@ -36,7 +36,12 @@ bool cavlc_residual_block(BitReader &reader, int nc, int start_idx, int end_idx,
         int table = nc < 2 ? 0 : nc < 4 ? 1 : nc < 8 ? 2 : 3;
         token     = match_code(reader, kCoeffTokenLen[table], kCoeffTokenBits[table], 4 * 17);
     }
-    if (token < 0) return false;
+    // An unmatched code takes the longest code of its table, so that it counts
+    // as truncated when those bits reach the stop bit
+    if (token < 0) {
+        reader.skip(nc == -1 ? 8 : nc >= 8 ? 6 : 16);
+        return false;
+    }
     int tc = token >> 2;
     int t1 = token & 3;
     *total_coeff = tc;
@@ -51,10 +56,15 @@ bool cavlc_residual_block(BitReader &reader, int nc, int start_idx, int end_idx,
             level_val[i] = reader.bit() ? -1 : 1;
             continue;
         }
+        // 64 zeros pass the bits in view of the decoder
         int prefix = 0;
         while (reader.bit() == 0) {
-            if (++prefix > 32 || reader.overrun()) return false;
+            if (++prefix == 64) {
+                reader.set_pos(reader.size_bits() + 1);
+                return false;
+            }
         }
+        if (prefix > 32) return false;
         int level_code = (prefix < 15 ? prefix : 15) << suffix_length;
         int suffix_size = (prefix == 14 && suffix_length == 0) ? 4 : (prefix >= 15) ? prefix - 3 : suffix_length;
         if (suffix_size > 0) level_code += int(reader.u(suffix_size));
@@ -75,7 +85,10 @@ bool cavlc_residual_block(BitReader &reader, int nc, int start_idx, int end_idx,
             idx = match_code(reader, kChromaDcTotalZerosLen[tc - 1], kChromaDcTotalZerosBits[tc - 1], 4 - tc + 1);
         else
             idx = match_code(reader, kTotalZerosLen[tc - 1], kTotalZerosBits[tc - 1], 16 - tc + 1);
-        if (idx < 0) return false;
+        if (idx < 0) {
+            reader.skip(9);
+            return false;
+        }
         zeros_left = idx;
     }
 
@@ -86,7 +99,11 @@ bool cavlc_residual_block(BitReader &reader, int nc, int start_idx, int end_idx,
             int table = zeros_left > 6 ? 6 : zeros_left - 1;
             int count = zeros_left > 6 ? 15 : zeros_left + 1;
             int run   = match_code(reader, kRunLen[table], kRunBits[table], count);
-            if (run < 0 || run > zeros_left) return false;
+            if (run < 0) {
+                reader.skip(11);
+                return false;
+            }
+            if (run > zeros_left) return false;
             run_val[i] = run;
         } else {
             run_val[i] = 0;

@@ -21,6 +21,11 @@ Decoder::Decoder(const DecoderOptions &options) : opt_(options) {
 void Decoder::decode_stream(const uint8_t *data, size_t size) {
     std::vector<NalUnit> units = split_annexb(data, size);
     for (const NalUnit &nal : units) {
+        if (nal.forbidden) {
+            if (opt_.log) fprintf(opt_.log, "ids_model: NAL unit with forbidden_zero_bit set skipped\n");
+            pic_errors_ |= kErrSyntax;
+            continue;
+        }
         BitReader r(nal.rbsp.data(), nal.rbsp.size());
         switch (nal.type) {
         case 1:

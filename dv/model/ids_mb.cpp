@@ -33,6 +33,31 @@ bool past_slice_data(const BitReader &r, bool cabac) {
     return r.overrun() || r.pos() > r.stop_bit_pos() + (cabac ? 1 : 0);
 }
 
+// CAVLC slice data is decoded from the 64 bits ahead of the position. An
+// exp-Golomb code of more than 16 leading zeros is illegal, and the reader
+// moves over the 2n + 1 bits it would take, or past the end for 32 zeros or
+// more, which pass those 64 bits. The slice then counts as truncated exactly
+// when those bits reach the stop bit.
+bool read_ue(BitReader &r, uint32_t &value) {
+    size_t start = r.pos();
+    int    zeros = 0;
+    while (zeros < 32 && r.bit() == 0) ++zeros;
+    if (zeros > 16) {
+        r.set_pos(zeros < 32 ? start + 2 * zeros + 1 : r.size_bits() + 1);
+        return false;
+    }
+    r.set_pos(start);
+    value = r.ue();
+    return true;
+}
+
+bool read_se(BitReader &r, int &value) {
+    uint32_t k = 0;
+    if (!read_ue(r, k)) return false;
+    value = (k & 1) ? int((k + 1) >> 1) : -int(k >> 1);
+    return true;
+}
+
 // end_of_slice_flag equal to 1 leaves the stop bit read, or in the byte of the
 // next unread bit
 bool cabac_end_in_place(const BitReader &r) {
@@ -257,9 +282,10 @@ void Decoder::decode_slice_data(BitReader &r) {
         if (sh_.type() != 2 && !pps.cabac) {
             // A run past the picture skips up to its end and then fails as
             // a macroblock count overrun, however long it is
-            uint32_t run = r.ue();
-            if (past_slice_data(r, false)) {
-                err_flag = kErrTruncated;
+            uint32_t run   = 0;
+            bool     legal = read_ue(r, run);
+            if (!legal || past_slice_data(r, false)) {
+                err_flag = past_slice_data(r, false) ? kErrTruncated : kErrSyntax;
                 error    = true;
                 break;
             }
@@ -497,9 +523,11 @@ static thread_local int g_mvd[2][16][2];
 // CAVLC macroblock parse
 // ============================================================================
 bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
-    bool b_slice = sh_.type() == 1;
-    int  t       = int(r.ue());
-    int  intra_base = (sh_.type() == 2) ? 0 : b_slice ? 23 : 5;
+    bool     b_slice = sh_.type() == 1;
+    uint32_t code    = 0;
+    if (!read_ue(r, code)) return false;
+    int t          = int(code);
+    int intra_base = (sh_.type() == 2) ? 0 : b_slice ? 23 : 5;
     memset(g_mvd, 0, sizeof(g_mvd));
 
     if (t >= intra_base) {
@@ -528,7 +556,8 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
     auto read_ref   = [&](int list) -> int {
         int range = num_ref[list] - 1;
         if (range == 1) return 1 - int(r.bit());
-        return int(r.ue());
+        uint32_t value = 0;
+        return read_ue(r, value) ? int(value) : -1;
     };
     bool small_parts = false;
 
@@ -546,8 +575,9 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
         }
     } else if (mb.num_parts == 4 && mb.kind != kMbBDirect) {
         for (int s = 0; s < 4; ++s) {
-            mb.sub_type[s] = int(r.ue());
-            if (mb.sub_type[s] > (b_slice ? 12 : 3)) return false;
+            uint32_t sub = 0;
+            if (!read_ue(r, sub) || sub > (b_slice ? 12u : 3u)) return false;
+            mb.sub_type[s] = int(sub);
             mb.sub_direct[s] = b_slice && mb.sub_type[s] == 0;
             if (mb.sub_direct[s] ? !sps_active_->direct_8x8_inference : sub_w(mb.sub_type[s], b_slice) * sub_h(mb.sub_type[s], b_slice) < 64)
                 small_parts = true;
@@ -556,7 +586,7 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
             for (int s = 0; s < 4; ++s) {
                 if (mb.sub_direct[s] || !(sub_pred(mb.sub_type[s], b_slice) & (1 << list))) continue;
                 int ref = (num_ref[list] > 1 && !(mb.mb_type == 4 && !b_slice)) ? read_ref(list) : 0;
-                if (ref >= num_ref[list]) return false;
+                if (ref < 0 || ref >= num_ref[list]) return false;
                 fill_ref(mb, list, (s & 1) * 8, (s >> 1) * 8, 8, 8, ref);
             }
         for (int list = 0; list < 2; ++list)
@@ -565,7 +595,8 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
                 int w = sub_w(mb.sub_type[s], b_slice), h = sub_h(mb.sub_type[s], b_slice);
                 for (int y = 0; y < 8; y += h)
                     for (int x = 0; x < 8; x += w) {
-                        int dx = r.se(), dy = r.se();
+                        int dx = 0, dy = 0;
+                        if (!read_se(r, dx) || !read_se(r, dy)) return false;
                         int bx = (s & 1) * 8 + x, by = (s >> 1) * 8 + y;
                         for (int j = by; j < by + h; j += 4)
                             for (int i = bx; i < bx + w; i += 4) {
@@ -580,14 +611,15 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
             for (int p = 0; p < mb.num_parts; ++p) {
                 if (!(part_pred(mb, b_slice, p) & (1 << list))) continue;
                 int ref = num_ref[list] > 1 ? read_ref(list) : 0;
-                if (ref >= num_ref[list]) return false;
+                if (ref < 0 || ref >= num_ref[list]) return false;
                 int x = (mb.part_w == 8) ? p * 8 : 0, y = (mb.part_h == 8) ? p * 8 : 0;
                 fill_ref(mb, list, x, y, mb.part_w, mb.part_h, ref);
             }
         for (int list = 0; list < 2; ++list)
             for (int p = 0; p < mb.num_parts; ++p) {
                 if (!(part_pred(mb, b_slice, p) & (1 << list))) continue;
-                int dx = r.se(), dy = r.se();
+                int dx = 0, dy = 0;
+                if (!read_se(r, dx) || !read_se(r, dy)) return false;
                 int x = (mb.part_w == 8) ? p * 8 : 0, y = (mb.part_h == 8) ? p * 8 : 0;
                 for (int j = y; j < y + mb.part_h; j += 4)
                     for (int i = x; i < x + mb.part_w; i += 4) {
@@ -598,13 +630,13 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
             }
     }
     if (mb.intra) {
-        mb.chroma_mode = int(r.ue());
-        if (mb.chroma_mode > 3) return false;
+        uint32_t mode = 0;
+        if (!read_ue(r, mode) || mode > 3) return false;
+        mb.chroma_mode = int(mode);
     }
 
     if (mb.kind != kMbI16) {
-        int code = int(r.ue());
-        if (code > 47) return false;
+        if (!read_ue(r, code) || code > 47) return false;
         mb.cbp = mb.intra ? kCbpIntraMe[code] : kCbpInterMe[code];
         if ((mb.cbp & 15) && pps_active_->transform_8x8_mode && !mb.intra && !small_parts &&
             (mb.kind != kMbBDirect || sps_active_->direct_8x8_inference))
@@ -613,8 +645,8 @@ bool Decoder::parse_mb_cavlc(BitReader &r, MbData &mb) {
 
     mb.qp = mb_qp_;
     if ((mb.cbp & 0x3f) || mb.kind == kMbI16) {
-        int delta = r.se();
-        if (delta < -26 || delta > 25) return false;
+        int delta = 0;
+        if (!read_se(r, delta) || delta < -26 || delta > 25) return false;
         mb.qp_delta = delta;
         mb_qp_      = (mb_qp_ + delta + 52) % 52;
         mb.qp       = mb_qp_;

@@ -1061,7 +1061,9 @@ gives SYNTAX. Any other header field that reads the rbsp_stop_one_bit or a later
 bit fails the header with TRUNC, and the slice is not taken. An
 abs_diff_pic_num_minus1 of MaxPicNum or more, or more
 ref_pic_list_modification operations than active entries, fails the header
-with SYNTAX (ITU-T H.264, clause 7.4.3.1).
+with SYNTAX (ITU-T H.264, clause 7.4.3.1). A modification that names a picture absent from the
+DPB table inserts an entry without a picture and shifts the list as clause
+8.2.4.3 gives.
 
 A slice whose header fails to parse is dropped with the class of its error
 (TRUNC, SYNTAX, SLICE_DROP or UNSUPPORTED). It is not counted in SLICE_COUNT,

@@ -248,7 +248,8 @@ module ids_cmd_fetch
           params.height_mbs                  <= beat_data[24:16];
           params.pitch                       <= beat_data[47:32];
           params.frame_mbs_only              <= beat_data[64];
-          params.mbaff                       <= beat_data[65];
+          // mb_adaptive_frame_field_flag is inferred 0 under frame_mbs_only_flag
+          params.mbaff                       <= beat_data[65] && !beat_data[64];
           params.direct_8x8_inference        <= beat_data[66];
           params.log2_max_frame_num_minus4   <= beat_data[71:68];
           params.poc_type                    <= beat_data[73:72];

@@ -547,7 +547,8 @@ void check_context(Vids_cmd_tb* t, const Setup& s) {
   CHECK(params_layout.get(p, "height_mbs") == s.height, "params.height_mbs");
   CHECK(params_layout.get(p, "pitch") == s.pitch, "params.pitch");
   CHECK(params_layout.get(p, "frame_mbs_only") == (s.seq & 1), "params.frame_mbs_only");
-  CHECK(params_layout.get(p, "mbaff") == ((s.seq >> 1) & 1), "params.mbaff");
+  // MBAFF is inferred 0 when FRAME_MBS_ONLY is set
+  CHECK(params_layout.get(p, "mbaff") == (((s.seq >> 1) & 1) & ~(s.seq & 1)), "params.mbaff");
   CHECK(params_layout.get(p, "direct_8x8_inference") == ((s.seq >> 2) & 1), "params.direct_8x8");
   CHECK(params_layout.get(p, "log2_max_frame_num_minus4") == ((s.seq >> 4) & 15), "params.fn");
   CHECK(params_layout.get(p, "poc_type") == ((s.seq >> 8) & 3), "params.poc_type");
@@ -631,6 +632,7 @@ struct Bench {
   int core_low_run = 0;
   std::vector<int> core_low_runs;
   int starts_seen = 0;
+  uint64_t mbaff_seen = 0;
   struct Entry {
     Setup s;
     uint32_t reason = 0;
@@ -675,6 +677,7 @@ struct Bench {
       if (top->start) {
         units.on_start();
         starts_seen++;
+        mbaff_seen = params_layout.get(top->params_bits.data(), "mbaff");
         current = nullptr;
         for (Entry& e : entries) {
           if (e.reason || e.started) continue;
@@ -1012,6 +1015,32 @@ int main(int argc, char** argv) {
   }
   b.wr32(REG_TAIL, tail);
   for (int i = 0; i < 4; i++) finish_one();
+
+  // ==========================================================================
+  // MBAFF and FRAME_MBS_ONLY
+  // ==========================================================================
+  // No valid SPS sets both, and the set-up checks do not reject the pair.
+  // The units see MBAFF as 0 whenever FRAME_MBS_ONLY is 1.
+  {
+    struct SeqCase {
+      uint32_t seq_bits, mbaff;
+    };
+    const SeqCase cases[] = {{3, 0}, {2, 1}, {1, 0}, {0, 0}};
+    for (const SeqCase& sc : cases) {
+      Setup s = make_setup(rng, small, area, tag++);
+      area += 0x1000'0000ULL;
+      s.seq = (s.seq & ~3u) | sc.seq_bits;
+      queue_one(s);
+      CHECK(queued.back().reason == 0, "SEQ bits %u: picture rejected, reason 0x%x", sc.seq_bits,
+            queued.back().reason);
+      b.wr32(REG_TAIL, tail);
+      int starts = b.starts_seen;
+      finish_one();
+      CHECK(b.starts_seen == starts + 1, "SEQ bits %u: picture not started", sc.seq_bits);
+      CHECK(b.mbaff_seen == sc.mbaff, "SEQ bits %u: units see MBAFF %llu, expected %u",
+            sc.seq_bits, (unsigned long long)b.mbaff_seen, sc.mbaff);
+    }
+  }
 
   // ==========================================================================
   // PITCH against 16 x WIDTH_MBS over all 16 bits

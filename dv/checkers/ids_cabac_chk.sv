@@ -19,13 +19,13 @@ module ids_cabac_chk
     input logic                 bits_pic_end,
 
     // Syntax records
-    input logic                       syn_valid,
-    input logic                       syn_ready,
-    input syn_kind_e                  syn_kind,
-    input mb_syntax_t                 syn_mb,
-    input slice_hdr_t                 syn_hdr,
-    input err_vec_t                   syn_err,
-    input logic       [MB_ADDR_W-1:0] syn_next_mb,
+    input logic                     syn_valid,
+    input logic                     syn_ready,
+    input syn_kind_e                syn_kind,
+    input mb_syntax_t               syn_mb,
+    input slice_hdr_t               syn_hdr,
+    input err_vec_t                 syn_err,
+    input logic       [MB_ADDR_W:0] syn_next_mb,
 
     // Neighbour context
     input logic                 nb_req_valid,

@@ -21,12 +21,12 @@ module ids_cavlc_chk
     input logic rs_want,
 
     // Syntax records
-    input logic                       syn_valid,
-    input logic                       syn_ready,
-    input syn_kind_e                  syn_kind,
-    input mb_syntax_t                 syn_mb,
-    input err_vec_t                   syn_err,
-    input logic       [MB_ADDR_W-1:0] syn_next_mb,
+    input logic                     syn_valid,
+    input logic                     syn_ready,
+    input syn_kind_e                syn_kind,
+    input mb_syntax_t               syn_mb,
+    input err_vec_t                 syn_err,
+    input logic       [MB_ADDR_W:0] syn_next_mb,
 
     // Neighbour requests
     input logic                 nb_req_valid,
@@ -149,7 +149,7 @@ module ids_cavlc_chk
       end
 
       if (syn_fire && syn_kind == SYN_SLICE_END) begin
-        a_end_next : assert ((MB_ADDR_W + 1)'(syn_next_mb) == next_addr_q);
+        a_end_next : assert (syn_next_mb == next_addr_q);
         a_end_err : assert (syn_err != '0);
       end
     end

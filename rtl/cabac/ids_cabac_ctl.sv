@@ -104,37 +104,37 @@ module ids_cabac_ctl
 
   localparam int unsigned PCM_CHUNKS = 24;
 
-  cstate_e                    state_q;
-  slice_hdr_t                 hdr_q;
-  logic       [MB_ADDR_W-1:0] addr_q;
-  logic       [  MB_ADDR_W:0] pic_mbs_q;
-  err_vec_t                   err_q;
-  logic                       field_q;
-  logic                       req_field_q;
-  logic                       qpd_prev_q;
-  logic                       top_held_q;
-  mb_syntax_t                 top_rec_q;
-  logic                       res_used_q;
-  logic                       pcm_mb_q;
-  logic                       resid_q;
-  logic                       closing_q;
-  logic                       stop_read_q;
-  logic                       drop_q;
-  logic       [  MB_ADDR_W:0] pic_next_q;
-  nb_ctx_t                    nb_q;
-  logic                       fatal;
-  logic                       hold_top;
-  logic                       end_ready;
-  logic                       resid_now;
-  err_vec_t                   fatal_vec;
-  logic                       trunc;
+  cstate_e                  state_q;
+  slice_hdr_t               hdr_q;
+  logic       [MB_ADDR_W:0] addr_q;
+  logic       [MB_ADDR_W:0] pic_mbs_q;
+  err_vec_t                 err_q;
+  logic                     field_q;
+  logic                     req_field_q;
+  logic                     qpd_prev_q;
+  logic                     top_held_q;
+  mb_syntax_t               top_rec_q;
+  logic                     res_used_q;
+  logic                     pcm_mb_q;
+  logic                     resid_q;
+  logic                     closing_q;
+  logic                     stop_read_q;
+  logic                     drop_q;
+  logic       [MB_ADDR_W:0] pic_next_q;
+  nb_ctx_t                  nb_q;
+  logic                     fatal;
+  logic                     hold_top;
+  logic                     end_ready;
+  logic                     resid_now;
+  err_vec_t                 fatal_vec;
+  logic                     trunc;
 
   assign mbaff = hdr_q.mbaff_frame;
   assign bottom = mbaff && addr_q[0];
   assign slice_type = hdr_q.slice_type;
   assign num_ref_l0_minus1 = hdr_q.num_ref_idx_l0_minus1;
   assign num_ref_l1_minus1 = hdr_q.num_ref_idx_l1_minus1;
-  assign mb_addr = addr_q;
+  assign mb_addr = addr_q[MB_ADDR_W-1:0];
   assign field = field_q;
   assign top_skipped = top_held_q;
   assign qpd_prev_nz = qpd_prev_q;
@@ -292,7 +292,7 @@ module ids_cabac_ctl
   // ==========================================================================
   assign go = (state_q == C_MB_RUN);
   assign nb.req_valid = (state_q == C_NB_REQ) || (state_q == C_FIELD_REQ);
-  assign nb.req_mb_addr = addr_q;
+  assign nb.req_mb_addr = addr_q[MB_ADDR_W-1:0];
   assign nb.req_field = req_field_q;
 
   always_comb begin
@@ -332,7 +332,7 @@ module ids_cabac_ctl
   always_comb begin
     after_count_err = 1'b0;
     if (eos) after_state = C_DONE;
-    else if ({1'b0, addr_q} + 1'b1 >= pic_mbs_q) begin
+    else if (addr_q + 1'b1 >= pic_mbs_q) begin
       after_state     = C_SLICE_END;
       after_count_err = 1'b1;
     end else after_state = C_NB_REQ;
@@ -388,7 +388,7 @@ module ids_cabac_ctl
           C_IDLE: begin
             if (bits.start) begin
               hdr_q      <= bits.hdr;
-              addr_q     <= bits.hdr.first_mb;
+              addr_q     <= {1'b0, bits.hdr.first_mb};
               err_q      <= '0;
               qpd_prev_q <= 1'b0;
               top_held_q <= 1'b0;
@@ -419,7 +419,7 @@ module ids_cabac_ctl
             if (syn.ready) begin
               if (drop_q) begin
                 state_q <= C_DONE;
-              end else if ({1'b0, addr_q} >= pic_mbs_q) begin
+              end else if (addr_q >= pic_mbs_q) begin
                 err_q[ERR_MB_COUNT] <= 1'b1;
                 state_q             <= C_SLICE_END;
               end else if (err_q[ERR_TRUNC]) begin

@@ -94,7 +94,7 @@ module ids_cavlc
   logic                        push_start;
   logic                        push_end;
   err_vec_t                    end_err;
-  logic        [MB_ADDR_W-1:0] end_next_mb;
+  logic        [  MB_ADDR_W:0] end_next_mb;
   logic                        push_pic_end;
 
   assign ue     = ue_decode(bits.window);

@@ -74,7 +74,7 @@ module ids_cavlc_slice
     output logic                     push_start,
     output logic                     push_end,
     output err_vec_t                 end_err,
-    output logic     [MB_ADDR_W-1:0] end_next_mb,
+    output logic     [  MB_ADDR_W:0] end_next_mb,
     output logic                     push_pic_end,
 
     output err_vec_t err
@@ -426,7 +426,7 @@ module ids_cavlc_slice
   assign push_skip   = skip_push || push_held;
   assign skip_addr   = push_held ? hold_addr_q : curr_q[MB_ADDR_W-1:0];
   assign end_err     = close_err_q;
-  assign end_next_mb = curr_q[MB_ADDR_W-1:0];
+  assign end_next_mb = curr_q;
 
   // ==========================================================================
   // Picture end, held until its record goes out

@@ -23,19 +23,19 @@ module ids_cavlc_synout
     input logic                 b_slice,
 
     // Tokens
-    input logic                     push_start,
-    input logic                     push_end,
-    input err_vec_t                 end_err,
-    input logic     [MB_ADDR_W-1:0] end_next_mb,
-    input logic                     push_pic_end,
+    input logic                   push_start,
+    input logic                   push_end,
+    input err_vec_t               end_err,
+    input logic     [MB_ADDR_W:0] end_next_mb,
+    input logic                   push_pic_end,
 
-    output logic                       free,        // a push is taken in this cycle
-    output logic                       syn_valid,
-    input  logic                       syn_ready,
-    output syn_kind_e                  syn_kind,
-    output mb_syntax_t                 syn_mb,
-    output err_vec_t                   syn_err,
-    output logic       [MB_ADDR_W-1:0] syn_next_mb
+    output logic                     free,        // a push is taken in this cycle
+    output logic                     syn_valid,
+    input  logic                     syn_ready,
+    output syn_kind_e                syn_kind,
+    output mb_syntax_t               syn_mb,
+    output err_vec_t                 syn_err,
+    output logic       [MB_ADDR_W:0] syn_next_mb
 );
 
   logic full_q;

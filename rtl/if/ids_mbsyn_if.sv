@@ -8,13 +8,13 @@
 interface ids_mbsyn_if;
   import ids_pkg::*;
 
-  logic                       valid;
-  logic                       ready;
-  syn_kind_e                  kind;
-  mb_syntax_t                 mb;
-  slice_hdr_t                 hdr;  // SYN_SLICE_START
-  err_vec_t                   err;  // SYN_SLICE_END
-  logic       [MB_ADDR_W-1:0] next_mb;  // SYN_SLICE_END: first address not decoded
+  logic                     valid;
+  logic                     ready;
+  syn_kind_e                kind;
+  mb_syntax_t               mb;
+  slice_hdr_t               hdr;  // SYN_SLICE_START
+  err_vec_t                 err;  // SYN_SLICE_END
+  logic       [MB_ADDR_W:0] next_mb;  // SYN_SLICE_END: first address not decoded
 
   modport src(
       output valid,

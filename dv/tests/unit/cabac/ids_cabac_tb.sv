@@ -47,7 +47,7 @@ module ids_cabac_tb
     output logic [$bits(mb_syntax_t)-1:0] syn_mb,
     output logic [$bits(slice_hdr_t)-1:0] syn_hdr,
     output logic [           NUM_ERR-1:0] syn_err,
-    output logic [         MB_ADDR_W-1:0] syn_next_mb,
+    output logic [           MB_ADDR_W:0] syn_next_mb,
 
     // Neighbour context
     output logic                       nb_req_valid,

@@ -652,6 +652,59 @@ int main(int argc, char **argv) {
         }
     }
 
+    // Phase 6: slices that run past the end of a 4096x4096 picture, whose
+    // 65,536 macroblocks put the first address not decoded at 65536. The
+    // slices are generated in a picture one row taller and then played in
+    // the 256-row picture.
+    struct EndCase {
+        const char *name;
+        int         slice_type;
+        bool        mbaff;
+        int         first_mb;
+        int         mbs;
+        int         skip_pct;
+    };
+    const EndCase end_cases[] = {
+        {"P skip run past the end", SLICE_P, false, 65535, 3, 100},
+        {"B skip run past the end", SLICE_B, false, 65532, 8, 100},
+        {"I macroblocks past the end", SLICE_I, false, 65535, 3, 0},
+        {"P macroblock, then a skip run past the end", SLICE_P, false, 65535, 2, 0},
+        {"MBAFF I pairs past the end", SLICE_I, true, 65534, 4, 0},
+    };
+    int end_cases_played = 0;
+    for (const EndCase &ec : end_cases) {
+        SliceCfg cfg;
+        cfg.slice_type = ec.slice_type;
+        cfg.mbaff      = ec.mbaff;
+        cfg.width      = 256;
+        cfg.height     = ec.mbaff ? 258 : 257;
+        cfg.first_mb   = ec.first_mb;
+        cfg.t8mode     = true;
+        cfg.nref0      = 1;
+        cfg.nref1      = 1;
+        GenOptions opt;
+        opt.mbs      = ec.mbs;
+        opt.skip_pct = ec.skip_pct;
+        opt.pcm_pct  = 0;
+        GenSlice g   = generate_slice(rng, cfg, opt);
+        g.cfg.height = 256;
+        Job j        = make_job(g, ec.name);
+        if (j.expect.err != (1u << ERR_MB_COUNT) || j.expect.next_mb != 65536) {
+            std::printf("error: %s: reference decoder gives err %u next %d, expected MB_COUNT at 65536\n", ec.name,
+                        j.expect.err, j.expect.next_mb);
+            ++bench.errors_;
+            continue;
+        }
+        bench.valid_pct_ = 70;
+        bench.ready_pct_ = 70;
+        bench.slot_pct_  = 70;
+        std::vector<Job> jobs{j};
+        bench.play(jobs, true);
+        ++end_cases_played;
+    }
+    std::printf("phase 6: %d slices past a 65,536-macroblock picture end, %d errors\n", end_cases_played,
+                bench.errors_);
+
     std::printf("model check: %ld residual blocks decoded again by the reference model, %ld differ\n",
                 g_model_blocks.blocks, g_model_blocks.mismatches);
     bench.errors_ += int(g_model_blocks.mismatches);

@@ -37,7 +37,7 @@ module tb_cavlc_top
     input  logic                                                    syn_ready,
     output logic     [          1:0]                                syn_kind,
     output err_vec_t                                                syn_err,
-    output logic     [MB_ADDR_W-1:0]                                syn_next_mb,
+    output logic     [  MB_ADDR_W:0]                                syn_next_mb,
     output logic     [MB_ADDR_W-1:0]                                mb_addr,
     output logic                                                    mb_field,
     output logic     [          2:0]                                mb_class,

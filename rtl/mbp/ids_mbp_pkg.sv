@@ -31,14 +31,14 @@ package ids_mbp_pkg;
   // Tokens from the syntax intake to the macroblock sequencer
   // ==========================================================================
   typedef struct packed {
-    syn_kind_e            kind;
-    mb_syntax_t           mb;
-    logic [15:0]          nonzero;
-    logic [MB_X_W-1:0]    mb_x;
-    logic [MB_Y_W-1:0]    mb_y;
-    slice_hdr_t           hdr;
-    err_vec_t             err;
-    logic [MB_ADDR_W-1:0] next_mb;
+    syn_kind_e          kind;
+    mb_syntax_t         mb;
+    logic [15:0]        nonzero;
+    logic [MB_X_W-1:0]  mb_x;
+    logic [MB_Y_W-1:0]  mb_y;
+    slice_hdr_t         hdr;
+    err_vec_t           err;
+    logic [MB_ADDR_W:0] next_mb;
   } tok_t;
 
   // ==========================================================================

@@ -574,6 +574,10 @@ of offset_for_ref_frame[0] to offset_for_ref_frame[i], modulo 2 to the power 32,
 for i below POC_CYCLE_LEN. The other entries are not read. Bytes
 0x120 to 0x1FF are reserved and are not read.
 
+When FRAME_MBS_ONLY is 1 the block takes MBAFF as 0, whatever its value in the
+parameter block, as ITU-T H.264 infers mb_adaptive_frame_field_flag. The
+combination is not a reason for rejection.
+
 6.3 DPB table
 -------------
 

@@ -24,7 +24,7 @@ module ids_mbp_nbctx
 );
 
   localparam int unsigned NBX_W = $bits(nbx_t);
-  localparam int unsigned DIV_STEPS = MB_Y_W;
+  localparam int unsigned DIV_STEPS = MB_Y_W + 1;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -118,10 +118,10 @@ module ids_mbp_nbctx
   state_e                               state;
   slice_hdr_t                           hdr_q;
   logic       [          MB_ADDR_W-1:0] div_rem;
-  logic       [             MB_Y_W-1:0] div_quot;
+  logic       [               MB_Y_W:0] div_quot;
   logic       [$clog2(DIV_STEPS+1)-1:0] div_step;
   logic       [             MB_X_W-1:0] pos_x;
-  logic       [             MB_Y_W-1:0] pos_y;
+  logic       [               MB_Y_W:0] pos_y;
   logic       [          MB_ADDR_W-1:0] pos_pair;
   logic       [          MB_ADDR_W-1:0] first_pair;
   logic                                 mbaff;
@@ -141,7 +141,7 @@ module ids_mbp_nbctx
   logic                                 line_rd_ready;
   logic                                 behind;
   logic       [             MB_X_W-1:0] front_x;
-  logic       [             MB_Y_W-1:0] front_y;
+  logic       [               MB_Y_W:0] front_y;
   logic       [          MB_ADDR_W-1:0] front_pair;
 
   assign width = params.width_mbs;
@@ -151,7 +151,7 @@ module ids_mbp_nbctx
   assign div_sub = (MB_ADDR_W + MB_X_W + 1)'(width) << (div_step - 1'b1);
 
   assign pair_rows = mbaff ? (params.height_mbs >> 1) : params.height_mbs;
-  assign past_end = ((MB_Y_W + 1)'(pos_y) >= pair_rows);
+  assign past_end = (pos_y >= pair_rows);
   assign spill_mode = SMALL && (width > (MB_X_W + 1)'(line_store_mbs(SMALL)));
 
   // Pairs concealed after the last slice are filled in before the picture
@@ -234,7 +234,7 @@ module ids_mbp_nbctx
         ST_DIV: begin
           if ((MB_ADDR_W + MB_X_W + 1)'(div_rem) >= div_sub) begin
             div_rem  <= div_rem - MB_ADDR_W'(div_sub);
-            div_quot <= div_quot | (MB_Y_W'(1) << (div_step - 1'b1));
+            div_quot <= div_quot | ((MB_Y_W + 1)'(1) << (div_step - 1'b1));
           end
           div_step <= div_step - 1'b1;
           if (div_step == 1) state <= ST_POS;
@@ -309,7 +309,7 @@ module ids_mbp_nbctx
     tok.mb      = syn.mb;
     tok.nonzero = nonzero;
     tok.mb_x    = pos_x;
-    tok.mb_y    = mbaff ? {pos_y[MB_Y_W-2:0], syn.mb.mb_addr[0]} : pos_y;
+    tok.mb_y    = mbaff ? {pos_y[MB_Y_W-2:0], syn.mb.mb_addr[0]} : pos_y[MB_Y_W-1:0];
     tok.hdr     = (state == ST_PUSH) ? hdr_q : syn.hdr;
     tok.err     = syn.err;
     tok.next_mb = syn.next_mb;
@@ -355,7 +355,7 @@ module ids_mbp_nbctx
       .wr_data  (line_wr_data),
       .wr_ready (line_wr_ready),
       .rd_en    (line_rd_en),
-      .rd_row   (pos_y),
+      .rd_row   (pos_y[MB_Y_W-1:0]),
       .rd_col   ((MB_X_W + 1)'(pos_x)),
       .rd_data  (line_rd),
       .rd_ready (line_rd_ready),

@@ -1298,6 +1298,9 @@ struct SlotInfo {
   int32_t poc = 0;
 };
 
+// Each slot's motion buffer has room for a picture of 256 x 256 macroblocks
+constexpr uint64_t kMotionSpan = 128ull * 65536;
+
 PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], int cur_slot,
                   bool allow_b, int mbaff) {
   PicPlan plan;
@@ -1315,7 +1318,7 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
   std::vector<int> refs, motion_refs;
   for (int i = 0; i < kNumSlots; i++) {
     DpbSlot &d = cfg.dpb[i];
-    d.motion_base = 0x100000ull * (i + 1) + ((i % 3 == 1) ? 64 : 0);
+    d.motion_base = kMotionSpan * (i + 1) + ((i % 3 == 1) ? 64 : 0);
     if (i == cur_slot) {
       d.valid = 1;
       continue;
@@ -1708,7 +1711,7 @@ int run_trace(Bench &bench, const char *path, int width, int height, int inferen
     cfg.second_chroma_qp_index_offset = offsets[1];
     cfg.cur_slot = slot_of.count(tp.id) ? slot_of[tp.id] : kNumSlots - 1;
     for (int i = 0; i < kNumSlots; i++)
-      cfg.dpb[i].motion_base = 0x100000ull * (i + 1) + ((i % 3 == 1) ? 64 : 0);
+      cfg.dpb[i].motion_base = kMotionSpan * (i + 1) + ((i % 3 == 1) ? 64 : 0);
     cfg.dpb[cfg.cur_slot].valid = 1;
     plan.type = kSliceI;
     plan.inferred_field.assign(width * height / 2 + 1, 0);
@@ -1787,6 +1790,7 @@ int main(int argc, char **argv) {
   int mbaff_percent = 0;
   int reset_percent = 0;
   int min_width = 1;
+  int fixed_height = 0;
   for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+seed=", 6)) seed = atoi(argv[i] + 6);
     if (!strncmp(argv[i], "+pictures=", 10)) pictures = atoi(argv[i] + 10);
@@ -1794,6 +1798,7 @@ int main(int argc, char **argv) {
     if (!strncmp(argv[i], "+mbaff=", 7)) mbaff_percent = atoi(argv[i] + 7);
     if (!strncmp(argv[i], "+reset=", 7)) reset_percent = atoi(argv[i] + 7);
     if (!strncmp(argv[i], "+min_width=", 11)) min_width = atoi(argv[i] + 11);
+    if (!strncmp(argv[i], "+height=", 8)) fixed_height = atoi(argv[i] + 8);
     if (!strcmp(argv[i], "+damage")) damage = {50, 30, 50, 30, 50};
   }
   rng.seed(seed);
@@ -1841,6 +1846,7 @@ int main(int argc, char **argv) {
       width = rnd(std::min(min_width, max_width), max_width);
       mbaff = chance(mbaff_percent);
       height = mbaff ? 2 * rnd(1, 4) : rnd(1, 6);
+      if (fixed_height > 0) height = fixed_height;
       for (int i = 0; i < kNumSlots; i++) slots[i].has_motion = 0;
     }
     int cur = p % 8;

@@ -63,6 +63,7 @@ module ids_mbp_colr
   logic     [          1:0]                     st_filling;
   logic     [          1:0]                     st_in_pair;
   logic     [          1:0]                     st_hit;
+  logic                                         need_staged;
   logic     [          1:0]                     st_has_head;
   logic     [MB_ADDR_W-1:0]                     last_addr;
   logic                                         last_pair;
@@ -121,10 +122,19 @@ module ids_mbp_colr
           !st_filling[i];
       st_match_next[i] = st_valid[i] && (st_addr[i] == need_addr + 1'b1) &&
           (st_slot[i] == need_slot) && !st_filling[i];
+    end
+  end
+
+  // Whether a register is free depends on the hit of the other one, so both
+  // hits are formed in the block above and read here as one signal.
+  assign need_staged = st_hit != '0;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
       if (!st_valid[i]) st_free[i] = 1'b1;
       else if (need && need_pair) st_free[i] = !st_in_pair[i];
       else if (need)
-        st_free[i] = (st_addr[i] < need_addr) || (st_slot[i] != need_slot) || (st_hit == '0);
+        st_free[i] = (st_addr[i] < need_addr) || (st_slot[i] != need_slot) || !need_staged;
       else if (!last_valid) st_free[i] = 1'b0;
       else if (last_pair) st_free[i] = st_addr[i] < last_addr;
       else st_free[i] = st_addr[i] <= last_addr;

@@ -113,7 +113,8 @@ module ids_mbp_tb
     // Sequencer probes for the test's own case counts
     output logic marker_sent,
     output logic marker_wait,
-    output logic gap_entry
+    output logic gap_entry,
+    output logic col_ahead
 );
 
   assign w_mb_syntax = 16'($bits(mb_syntax_t));
@@ -303,6 +304,12 @@ module ids_mbp_tb
       !u_mbp.res_valid && (u_mbp.u_ctl.held || (u_mbp.u_ctl.tok.kind == SYN_PIC_END)) &&
       (u_mbp.marker_valid || u_mbp.marker_busy);
   assign gap_entry = u_mbp.u_nbctx.gap_wr;
+
+  // A single co-located record in use from one staging register while the
+  // other holds the next record, the state in which a load must wait.
+  assign col_ahead = u_mbp.u_colr.need && !u_mbp.u_colr.need_pair &&
+      (u_mbp.u_colr.st_hit != '0) && (u_mbp.u_colr.st_valid == 2'b11) &&
+      (u_mbp.u_colr.st_match_next != '0);
 
 endmodule
 

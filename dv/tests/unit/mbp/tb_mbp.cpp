@@ -8,6 +8,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -664,8 +665,18 @@ class Bench {
   // random and after every slice marker, so that a marker waits in
   // ids_mbp_out while the sequencer reaches the next bank release.
   bool hold_out = false;
+  // +mb_interval= spaces macroblock records at least that many cycles
+  // apart, as slow entropy decoding does, so that the co-located prefetch
+  // runs ahead of the engine and fills both staging registers.
+  int mb_interval = 0;
   long marker_waits = 0;
   long gap_entries = 0;
+  long col_ahead_cycles = 0;
+  // Co-located records requested in B pictures whose B slices share one
+  // co-located slot, and requests of a record already read in the picture
+  long col_pictures = 0;
+  long col_reads = 0;
+  long col_rereads = 0;
 
   void fail(const char *what, int pic, int mb, long exp, long got) {
     if (errors < 40)
@@ -690,6 +701,18 @@ class Bench {
   }
 
   bool run_picture(const PicPlan &plan, int pic_index, int reset_after = 0);
+
+  // A spaced run is aimed at the next record waiting staged behind the one
+  // in use, and has tested nothing if that never happened.
+  void col_summary() {
+    printf("co-located records in B pictures of one co-located slot: %ld pictures, %ld read, %ld read "
+           "again; cycles with the next record staged behind the one in use %ld\n",
+           col_pictures, col_reads, col_rereads, col_ahead_cycles);
+    if (mb_interval > 0 && (col_pictures == 0 || col_ahead_cycles == 0)) {
+      printf("spaced run without the next co-located record staged behind the one in use\n");
+      errors++;
+    }
+  }
   bool was_reset = false;
   Model model;
 
@@ -882,6 +905,10 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
   long drop_pulses = 0;
   long conceal_before = model.count_conceal;
   long dropped_before = model.count_dropped;
+  std::set<uint64_t> col_addrs;
+  uint64_t next_mb_cycle = 0;
+  long col_reads_pic = 0;
+  long col_rereads_pic = 0;
 
   while (true) {
     // ------------------------------------------------------------ inputs
@@ -927,7 +954,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
         top_->nb_req_valid = 1;
         top_->nb_req_mb_addr = sp->mbs[e.mb].mb_addr;
         top_->nb_req_field = e.field;
-      } else if (e.kind == 3 || e.kind == 6) {
+      } else if ((e.kind == 3 || e.kind == 6) && cycle_ >= next_mb_cycle) {
         top_->syn_valid = 1;
         top_->syn_kind = kSynMb;
         to_port(top_->syn_mb, pack_mb(e.kind == 6 ? plan.stray : sp->mbs[e.mb]));
@@ -968,6 +995,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     if (top_->marker_wait && !wait_seen_) marker_waits++;
     wait_seen_ = top_->marker_wait;
     if (top_->gap_entry) gap_entries++;
+    if (top_->col_ahead) col_ahead_cycles++;
 
     if (ev < evs.size()) {
       const Ev &e = evs[ev];
@@ -978,6 +1006,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
           const MbSyn &m = e.kind == 6 ? plan.stray : sp->mbs[e.mb];
           model.syntax_update(m);
           model.decode(m);
+          next_mb_cycle = cycle_ + mb_interval;
           if (e.kind == 6) strays++;
         }
         if (e.kind == 5) model.picture_end();
@@ -1070,6 +1099,11 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
       r.addr = top_->rd_req_addr;
       r.beats = top_->rd_req_len + 1;
       r.ready_at = cycle_ + (latency_ ? latency_ : rnd(5, 60));
+      // A record is one request, or two with the second half tagged odd
+      if (!(r.tag & 1)) {
+        col_reads_pic++;
+        if (!col_addrs.insert(r.addr).second) col_rereads_pic++;
+      }
       if (r.addr % 16 || (r.addr / 4096) != ((r.addr + 16 * r.beats - 1) / 4096))
         fail("read burst crosses 4 KB or is unaligned", pic, 0, 0, (long)r.addr);
       reads_.push_back(r);
@@ -1285,6 +1319,19 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     }
   }
   (void)releases;
+
+  // Needs rise through the picture, so with one co-located slot no record
+  // is wanted again once it has been read. A refetch comes only from a
+  // change of slot between slices.
+  std::set<int> col_slots;
+  for (const SlicePlan &sp : plan.slices)
+    if (sp.hdr.slice_type == kSliceB && sp.hdr.col_valid) col_slots.insert(sp.hdr.col_slot);
+  if (col_slots.size() == 1) {
+    col_pictures++;
+    col_reads += col_reads_pic;
+    col_rereads += col_rereads_pic;
+    expect("co-located records read again", pic, -1, 0, col_rereads_pic);
+  }
   expect("concealed macroblocks at col_done", pic, -1, model.count_conceal - conceal_before, concealed_at_done);
   expect("slice drop error pulses", pic, -1, model.count_dropped - dropped_before, drop_pulses);
   return errors == 0;
@@ -1775,6 +1822,7 @@ int run_trace(Bench &bench, const char *path, int width, int height, int inferen
     if (bench.perf_mbs[t])
       printf("%c pictures: %ld macroblocks, %.1f cycles per macroblock\n", "PBI"[t], bench.perf_mbs[t],
              (double)bench.perf_cycles[t] / bench.perf_mbs[t]);
+  bench.col_summary();
   printf("checks %d, errors %d\n", bench.checks, bench.errors);
   int bad = failed || bench.errors || derive.target_mismatch || derive.target_checked == 0;
   printf("%d passed, %d failed\n", bad ? 0 : 1, bad ? 1 : 0);
@@ -1805,6 +1853,7 @@ int main(int argc, char **argv) {
   Bench bench(false);
   for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+perf", 5)) bench.set_perf(100, 200);
+    if (!strncmp(argv[i], "+mb_interval=", 13)) bench.mb_interval = atoi(argv[i] + 13);
     // Dropped slices followed by a slice without a gap give two bank
     // releases with no macroblock between them.
     if (!strcmp(argv[i], "+hold_out")) {
@@ -1900,6 +1949,7 @@ int main(int argc, char **argv) {
     if (bench.perf_mbs[t])
       printf("%c pictures: %ld macroblocks, %.1f cycles per macroblock\n", "PBI"[t], bench.perf_mbs[t],
              (double)bench.perf_cycles[t] / bench.perf_mbs[t]);
+  bench.col_summary();
   printf("checks %d, errors %d, resets %d\n", bench.checks, bench.errors, resets);
   printf("%d passed, %d failed\n", passed, pictures - passed - resets);
   return bench.errors ? 1 : 0;

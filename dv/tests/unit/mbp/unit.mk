@@ -30,7 +30,9 @@ $(MBP_BUILD)/%/Vids_mbp_tb: $(MBP_SRC) $(MBP_CPP) $(MBP_DIR)/mbp_model.h
 # Each build's runs follow its own build, so that a failing large run stops
 # a mutant's copy before the small build is made. In each build one run has
 # pictures of 256 macroblock rows, whose picture end must pass before the
-# next picture starts.
+# next picture starts, and one spaces macroblock records as slow entropy
+# decoding does, with reads answered after 200 cycles, so that the next
+# co-located record waits staged behind the one in use.
 test-mbp: test-mbp-large test-mbp-small
 
 test-mbp-large: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL)
@@ -40,6 +42,7 @@ test-mbp-large: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL)
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=9 +pictures=48 +max_width=24 +mbaff=30 +damage
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=13 +pictures=48 +max_width=24 +mbaff=30 +damage +hold_out
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=14 +pictures=12 +max_width=2 +height=256 +mbaff=50
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=15 +pictures=24 +min_width=8 +max_width=24 +perf +mb_interval=60
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL) $(MBP_BUILD)/trace_large all
 
 test-mbp-small: $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL)
@@ -49,6 +52,7 @@ test-mbp-small: $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL)
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=11 +pictures=48 +max_width=16 +mbaff=30 +damage +hold_out
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=12 +pictures=32 +min_width=17 +max_width=24 +mbaff=30 +damage +hold_out
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=16 +pictures=12 +max_width=2 +height=256 +mbaff=50
+	$(MBP_BUILD)/small/Vids_mbp_tb +seed=17 +pictures=24 +min_width=8 +max_width=24 +perf +mb_interval=120
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL) $(MBP_BUILD)/trace_small narrow
 
 TEST_TARGETS += test-mbp

@@ -122,8 +122,9 @@ module ids_mbp_nbctx
   logic       [$clog2(DIV_STEPS+1)-1:0] div_step;
   logic       [             MB_X_W-1:0] pos_x;
   logic       [               MB_Y_W:0] pos_y;
-  logic       [          MB_ADDR_W-1:0] pos_pair;
-  logic       [          MB_ADDR_W-1:0] first_pair;
+  logic       [            MB_ADDR_W:0] pos_pair;
+  logic       [            MB_ADDR_W:0] first_pair;
+  logic       [          MB_ADDR_W-1:0] hdr_first_pair;
   logic                                 mbaff;
   logic                                 slice_b;
   logic       [               MB_X_W:0] width;
@@ -142,9 +143,10 @@ module ids_mbp_nbctx
   logic                                 behind;
   logic       [             MB_X_W-1:0] front_x;
   logic       [               MB_Y_W:0] front_y;
-  logic       [          MB_ADDR_W-1:0] front_pair;
+  logic       [            MB_ADDR_W:0] front_pair;
 
   assign width = params.width_mbs;
+  assign hdr_first_pair = syn.hdr.mbaff_frame ? (syn.hdr.first_mb >> 1) : syn.hdr.first_mb;
   assign syn_fire = syn.valid && syn.ready;
   assign syn_mb = syn_fire && (syn.kind == SYN_MB);
   assign mb_bottom = mbaff && syn.mb.mb_addr[0];
@@ -207,8 +209,8 @@ module ids_mbp_nbctx
             hdr_q      <= syn.hdr;
             mbaff      <= syn.hdr.mbaff_frame;
             slice_b    <= (syn.hdr.slice_type == SLICE_B);
-            first_pair <= syn.hdr.mbaff_frame ? (syn.hdr.first_mb >> 1) : syn.hdr.first_mb;
-            div_rem    <= syn.hdr.mbaff_frame ? (syn.hdr.first_mb >> 1) : syn.hdr.first_mb;
+            first_pair <= (MB_ADDR_W + 1)'(hdr_first_pair);
+            div_rem    <= hdr_first_pair;
             div_quot   <= '0;
             div_step   <= ($clog2(DIV_STEPS + 1))'(DIV_STEPS);
             state      <= ST_DIV;
@@ -419,8 +421,8 @@ module ids_mbp_nbctx
       s1_field <= mbaff && nb.req_field;
       s1_bot <= mbaff && nb.req_mb_addr[0];
       s1_left_ok <= (pos_x != '0) && (pos_pair - 1'b1 >= first_pair);
-      s1_above_ok    <= (pos_y != '0) && (pos_pair - MB_ADDR_W'(width) >= first_pair) &&
-          (pos_pair >= MB_ADDR_W'(width));
+      s1_above_ok    <= (pos_y != '0) && (pos_pair - (MB_ADDR_W + 1)'(width) >= first_pair) &&
+          (pos_pair >= (MB_ADDR_W + 1)'(width));
       s1_top_missing <= mbaff && nb.req_mb_addr[0] && !top_valid;
       nb.rsp_valid <= s1_valid;
       if (s1_valid) nb.rsp <= rsp_d;

@@ -1408,3 +1408,57 @@ The findings are listed below.
        written from the specification before the change.
      - ``sg-nal-zero-run``, ``sg-nal-zero-run-small``
      - closed
+
+12. Review of the picture close and the address widths
+======================================================
+
+Four changes were reviewed by a reviewer who had no part in them: the picture
+now closes only after ``ids_mbp`` has taken its picture end (the slices-done
+event on the picture interface, Architecture document, section 4.5), the
+MBAFF flag of the parameter block is taken as 0 with FRAME_MBS_ONLY, the
+``next_mb`` field of the syntax interface has one more bit, and the checker
+``a_count_after_head`` requires ``rst_n`` in every cycle it looks back over.
+The reviewer read the difference of ``rtl/`` and ``dv/checkers/`` against the
+revision before the changes, the sequencer of ``ids_mbp_ctl``, the completion
+paths of ``ids_bsr``, the entropy decoders, ``ids_itq``, ``ids_ref`` and
+``ids_axi``, and the Interface Specification, sections 3, 4.9, 5, 6.2, 6.4,
+9 and 10. Cases were worked through by hand (a picture end before the picture
+start, an empty stream, a failed stream read, a rejected picture, copies of
+the picture end, a soft reset and a one-edge hardware reset between the
+slices-done event and the close, back-to-back pictures). No simulation, lint
+or proof was run for the review, and the unit testbenches were not read. The
+widened pair position of ``ids_mbp_nbctx`` and the reordered free test of
+``ids_mbp_colr`` were not part of it.
+
+No fault was shown. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - P1
+     - When the front-end completion is the last of the four, a picture
+       closes about five cycles later than before, the path from the end of
+       the byte stream through the entropy decoder, the token queue and the
+       sequencer to the slices-done event. CYCLES grows by as much.
+     - low
+     - None. The Interface Specification, sections 5.1 and 6.4, allows it.
+     - ``test-unit-cmd``
+     - accepted
+   * - P2
+     - Co-located reads that ``ids_mbp_colr`` prefetches are not waited for
+       by the co-located completion. With slow read responses and fast
+       write responses an error response to such a read could arrive after
+       the close and be lost, or be flagged in the next picture's ERR_FLAGS.
+       Not shown by simulation, and older than the changes.
+     - low
+     - None yet. Holding the co-located completion until every prefetch read
+       has returned would close it.
+     - not covered
+     - open

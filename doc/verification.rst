@@ -1897,6 +1897,21 @@ Each line gives the reason.
        (``cabac_loop_large`` +118.8 ps, ``spill_path_small`` +116.6 ps worst
        setup at the slow corner). No block of the present list has failed
        with the present flow. The other 67 blocks have not been laid out.
+   * - Co-located reader free test
+     - The free test of the two staging registers of ``ids_mbp_colr`` read
+       the hit vector of both registers inside the loop that formed it, so
+       its value depended on the order of evaluation. The hits now have a
+       block of their own. Neither Verilator run showed the old order at
+       fault: the ``colocated-once-*`` rows, the perf rows and the spaced
+       runs of ``test-mbp`` read every record once before and after the
+       change. A copy with the first register's free test reading the
+       other register's hit as 0 read 12 (large) and 4 (small) records
+       twice in the spaced runs of ``test-mbp``, so those runs would catch
+       the fault if it occurred. The copy was not kept.
+   * - SLICE_COUNT width
+     - SLICE_COUNT of the status record has 16 bits (Interface
+       Specification, section 6.4), so a 4096x4096 picture of 65,536
+       single-macroblock slices reads 0. Not run.
    * - Reset nets between units
      - The ``core_rst_n`` net from its register in ``ids_cmd_seq`` to every
        decoding unit and the client side of ``ids_axi``, and the ``rst_n``

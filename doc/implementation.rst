@@ -144,7 +144,10 @@ harnesses built with it.
 ==========
 
 The figures below come from the unit runs and the whole-design runs of
-``make synth``. Cell counts and areas exclude the macros, which are counted
+``make synth``. Every one of them was measured before the constraints gave
+the ports a drive and a load (section 1), and before the changes of the
+picture close, the co-located reader, the pair and row positions of
+``ids_mbp_nbctx`` and the ``next_mb`` width. Cell counts and areas exclude the macros, which are counted
 separately with their liberty area. WNS is the worst setup slack, TNS the total
 negative slack, and the last column counts endpoints with negative slack. The
 ``ids_top`` row is the whole-design run, whose cells include every synthesized
@@ -694,54 +697,57 @@ in ``cabac_loop_large``). The runs of revision ``9663903`` took 27 minutes
 (``ref_tag_bank_small``) to two hours (``cabac_loop_large``) beside other
 work, and ``ref_tag_bank_large`` 2 hours 26 minutes with four blocks at once.
 
-The runs below used the present configuration, each in a clone of the
-revision given. The summary of this revision finds the sources and flow files
-of each unchanged since its run.
+The runs below used the present configuration and the constraints of
+section 1 with the port drive and load, each in a clone of the revision given.
+Runs made before the drive and load were added no longer count. The RTL
+changed after revision ``7a38cd8`` in ``ids_cmd``, ``ids_mbp``, the slice
+control of both entropy decoders and two interfaces, and every block is
+elaborated with every interface and common file, so the summary reports the
+runs of ``7a38cd8`` as stale sources. For each of them the flow's synthesized
+netlist (``1_2_yosys.v``) was made again at revision ``f7ecdfc``, the last RTL
+change (``make pnr PNR_TARGET=synth``), and is byte for byte the netlist of
+its run, so its layout stands for the present RTL. The runs of revision
+``c8478f1`` are current in the summary.
 
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
 Block                   Build  Revision  Cells   WC setup  WC hold  BC setup  BC hold  Reset  Open  DRC  Result
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
-``cabac_loop_large``    large  1c0e7f7   18,873  +118.8    +14.4    +1,274.2  +4.8     +44    0     0    pass
-``spill_path_small``    small  7ecc4ea   11,350  +116.6    +22.0    +1,264.0  +4.9     +70    0     0    pass
-``bsr_dma``             both   1c0e7f7   4,467   +1,632.5  +18.0    +2,003.8  +3.7     +33    0     0    pass
-``cabac_coef``          both   8103cf3   14,576  +1,177.2  +22.6    +1,655.6  +5.5     +39    0     0    pass
-``cabac_ctl``           both   8103cf3   17,904  +1,053.7  +13.3    +1,522.0  +4.2     +35    0     0    pass
-``cabac_init``          both   8103cf3   9,763   +1,585.6  +27.4    +2,232.2  +4.7     +34    0     0    pass
-``cabac_large``         large  8103cf3   4,222   +78.0     +28.0    +937.5    +6.5     +25    0     0    pass
-``cabac_small``         small  8103cf3   2,955   +316.2    +37.1    +1,056.9  +5.7     +29    0     0    pass
-``ent_mux``             both   8103cf3   11,352  +504.8    +50.0    +1,083.2  +50.0    --     0     0    pass
-``itq_idct8_large``     large  1c0e7f7   5,682   +1,358.3  +43.8    +1,566.2  +4.8     +34    0     0    pass
-``itq_idct8_small``     small  1c0e7f7   3,762   +1,366.8  +40.1    +1,568.1  +5.1     +32    0     0    pass
-``itq_lane_large``      large  1c0e7f7   3,787   +632.5    +59.6    +1,202.3  +5.0     --     0     0    pass
-``itq_rowbuf_large``    large  1c0e7f7   7,839   +1,076.1  +31.5    +1,387.0  +7.4     --     0     0    pass
-``itq_rowbuf_small``    small  1c0e7f7   7,141   +965.0    +60.3    +1,350.5  +5.1     --     0     0    pass
-``mci``                 both   a321baf   0       +1,750.0  +50.0    +1,750.0  +50.0    --     0     0    pass
-``mci_filt_small``      small  a321baf   13,509  +742.9    +27.7    +1,185.9  +5.8     +12    0     0    pass
-``mci_wp_lane``         both   1c0e7f7   1,963   +1,136.7  +24.1    +1,747.0  +4.7     +12    0     0    pass
-``ref_large``           large  355b154   17,255  +1,249.5  +17.8    +1,683.1  +4.2     +33    0     0    pass
-``ref_small``           small  7ecc4ea   7,496   +1,229.5  +23.1    +1,711.9  +4.7     +55    0     0    pass
-``ref_tag_bank_large``  large  8103cf3   13,868  +744.4    +47.8    +1,273.5  +4.6     +28    0     0    pass
-``ref_tag_bank_small``  small  7ecc4ea   4,110   +986.3    +44.9    +1,382.5  +4.9     +33    0     0    pass
-``ref_tag_large``       large  8103cf3   13,645  +619.2    +30.9    +1,227.0  +4.3     +16    0     0    pass
-``ref_tag_small``       small  7ecc4ea   12,593  +634.1    +23.0    +1,214.0  +3.3     +10    0     0    pass
+``bsr_dma``             both   7a38cd8   4,439   +1,616.1  +20.9    +1,992.5  +4.2     +36    0     0    pass
+``cabac_coef``          both   7a38cd8   14,579  +1,164.2  +29.6    +1,645.5  +5.6     +54    0     0    pass
+``cabac_ctl``           both   c8478f1   18,138  +1,001.5  +34.4    +1,514.2  +4.9     +44    0     0    pass
+``cabac_init``          both   7a38cd8   9,763   +1,585.6  +32.6    +2,229.5  +4.7     +37    0     0    pass
+``cabac_large``         large  c8478f1   4,217   +72.6     +36.5    +932.4    +7.0     +29    0     0    pass
+``cabac_loop_large``    large  c8478f1   19,277  +126.4    +23.3    +1,284.6  +4.7     +42    0     0    pass
+``cabac_small``         small  c8478f1   3,095   +300.4    +44.9    +1,057.7  +4.5     +33    0     0    pass
+``ent_mux``             both   c8478f1   11,362  +788.8    +72.6    +1,231.9  +60.9    --     0     0    pass
+``itq_idct8_large``     large  7a38cd8   5,681   +1,334.0  +60.4    +1,553.9  +5.3     +40    0     0    pass
+``itq_idct8_small``     small  7a38cd8   3,759   +1,339.7  +52.9    +1,556.4  +5.1     +37    0     0    pass
+``itq_lane_large``      large  7a38cd8   3,787   +604.9    +59.2    +1,191.0  +4.8     --     0     0    pass
+``itq_rowbuf_large``    large  7a38cd8   7,835   +1,011.1  +33.9    +1,362.7  +7.5     --     0     0    pass
+``itq_rowbuf_small``    small  7a38cd8   7,148   +967.0    +60.2    +1,346.5  +5.0     --     0     0    pass
+``mci``                 both   7a38cd8   0       +1,733.2  +62.3    +1,742.5  +55.9    --     0     0    pass
+``mci_filt_small``      small  7a38cd8   13,501  +716.7    +44.8    +1,188.8  +4.4     +21    0     0    pass
+``mci_wp_lane``         both   7a38cd8   1,963   +1,132.6  +28.8    +1,760.5  +4.6     +14    0     0    pass
+``ref_large``           large  7a38cd8   17,232  +1,249.1  +21.9    +1,680.9  +4.3     +33    0     0    pass
+``ref_small``           small  7a38cd8   7,482   +1,223.0  +33.4    +1,702.6  +4.4     +62    0     0    pass
+``ref_tag_bank_large``  large  7a38cd8   13,852  +806.7    +59.4    +1,273.9  +4.8     +30    0     0    pass
+``ref_tag_bank_small``  small  7a38cd8   4,118   +978.8    +50.4    +1,374.6  +4.8     +27    0     0    pass
+``ref_tag_large``       large  7a38cd8   13,636  +635.3    +44.5    +1,212.9  +3.5     +24    0     0    pass
+``ref_tag_small``       small  7a38cd8   12,601  +594.0    +33.5    +1,206.7  +4.0     +14    0     0    pass
+``spill_path_small``    small  7a38cd8   11,318  +114.0    +25.4    +1,257.9  +4.7     +67    0     0    pass
 ======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
 
 Each routed with no violation left, the ``clk`` pin included. With up to three
-blocks at once beside other work, a run took 4 minutes for ``mci``, 6 to 19
-minutes for a block under 8,000 cells, 34 to 48 minutes for one of 10,000 to
-19,000 cells and 62 minutes for ``ref_large``. ``ref_tag_small``,
-which had failed twice with the earlier setting, passes at 40 %.
+blocks at once beside other work, a run took 2 minutes for ``mci_wp_lane`` and
+up to 45 minutes for ``ref_large``.
 
-``cabac_loop_large`` holds the large build's worst path from end to end. The
-loop from the engine's result register (``u_cabac.rsp_bin1``) to the window
-registers of ``ids_bsr`` has +124.4 ps at the slow corner. The block's worst
-setup path (+118.8 ps) starts at ``u_cabac.u_mb.u_rec.res_start``, the
-residual start that the removed ``ids_cabac_mbrec`` forms, and ends at the
-candidate registers of ``ids_cabac_resid``, so its margin is against the
-600 ps input budget. ``spill_path_small`` holds the path from the read
+``cabac_loop_large`` holds the large build's worst path from end to end. Its
+worst setup path (+126.4 ps at the slow corner) is that loop, from the
+engine's result register (``u_cabac.rsp_bin1``) to a window register of
+``ids_bsr`` whose name the flow did not keep. ``spill_path_small`` holds the path from the read
 response of ``ids_axi_rd`` to the write enables of the deblocking line store
 macros of the small build. The lowest setup slack of the table, that of
-``cabac_large`` (+78.0 ps), runs from the context state read of the removed
+``cabac_large`` (+72.6 ps), runs from the context state read of the removed
 ``ids_cabac_ctx`` (``u_ctx.req_state1``) through the engine to its advance
 output towards the removed ``ids_cabac_ctl`` (``u_ctl.eng_advance``), against
 the port budgets at both ends.

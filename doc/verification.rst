@@ -1890,13 +1890,17 @@ Each line gives the reason.
        ``1c0e7f7``, small build +264.8 ps on revision ``02117a5``,
        implementation document, section 3). The small build has not been
        synthesized since the changes of ``ids_cmd``, ``ids_mbp``,
-       ``ids_mci_seq``, ``ids_bsr_nal`` and ``ids_itq_idct8``. ``make pnr`` does not
-       pass. 23 of its 90 blocks pass with the present flow configuration
-       (section 5.4 of the implementation document), among them both blocks
-       that hold a worst path of a whole-design run from end to end
-       (``cabac_loop_large`` +118.8 ps, ``spill_path_small`` +116.6 ps worst
-       setup at the slow corner). No block of the present list has failed
-       with the present flow. The other 67 blocks have not been laid out.
+       ``ids_mci_seq``, ``ids_bsr_nal`` and ``ids_itq_idct8``, and neither
+       build since the constraints gave the ports a drive and a load or since
+       the later changes of ``ids_cmd``, ``ids_mbp`` and the entropy slice
+       control. ``make pnr`` does not pass. 23 of its 90 blocks pass
+       with the present flow configuration and constraints (section 5.4 of
+       the implementation document), among them ``spill_path_small``
+       (+114.0 ps worst setup at the slow corner), which holds a worst path of
+       a whole-design run from end to end. So does ``cabac_loop_large``, whose
+       worst setup path is the CABAC engine to bit window loop (+126.4 ps).
+       No block has failed with the present flow. The other blocks have not
+       been laid out.
    * - Co-located reader free test
      - The free test of the two staging registers of ``ids_mbp_colr`` read
        the hit vector of both registers inside the loop that formed it, so
@@ -2034,16 +2038,14 @@ Each line gives the reason.
        pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
        for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - CI processor time
-     - One ``.ci/run`` of revision ``734b577`` took 159 processor-minutes of
-       its targets and 33 minutes of wall time on eight cores beside layout
-       and gate-level runs (section 11.3), down from 216 and 50 on revision
-       ``2ee8fcd``. Two cores would need about 80 minutes plus the package
-       installation. The aim of about 120 processor-minutes for all six
-       targets is not met after three attempts, and the wall time is above
-       the customer requirements' aim of half an hour for the full CI run.
-       The top-level group with the harness builds takes about 110
-       processor-minutes (section 11.4), so changes to the builds and
-       runners alone cannot meet the aim.
+     - One ``.ci/run`` of revision ``ad39f6b`` took 94 processor-minutes of
+       its targets and 23 minutes of wall time on eight cores beside two
+       layout runs, within the aims of about 120 processor-minutes and half
+       an hour. The run of revision ``734b577`` (section 11.3), beside layout
+       and gate-level runs, had taken 159 and 33, so the figure depends on the
+       load of the machine, and a run beside heavier work can exceed the
+       aim. Two cores would need about 50 to 80 minutes plus the package
+       installation.
    * - Coverage run
      - ``make coverage`` measures the unit tests, the default set and the 26
        rows of ``dv/coverage/top_runs.txt`` only (section 10). The other
@@ -2872,12 +2874,12 @@ i64-cavlc,i64-cavlc-small,ippp-ref1,ippp-ref3,slices,t8x8-on,cqm-custom,motion-e
 11.3 Whole run
 --------------
 
-One run of ``.ci/run`` on a clean clone of revision ``734b577``, with an
-empty HOME, was made on the eight-core machine while two or three layout runs
-of two cores each and the gate-level runs of the implementation document
-(section 7) ran beside it at a lower priority. Every target passed. The wall
-and processor times of each target are listed below, in seconds, with those
-of the earlier run of revision ``2ee8fcd``, which three layout runs shared.
+One run of ``.ci/run`` on a clean clone of revision ``ad39f6b``, with an
+empty HOME, was made on the eight-core machine while two layout runs of three
+cores each ran beside it. Every target passed. The wall and processor times
+of each target are listed below, in seconds, with those of the earlier run of
+revision ``734b577``, which two or three layout runs and the gate-level runs
+shared.
 
 .. list-table::
    :header-rows: 1
@@ -2890,55 +2892,56 @@ of the earlier run of revision ``2ee8fcd``, which three layout runs shared.
      - Processor before
      - Result
    * - ``make lint``
+     - 49
+     - 48
      - 88
      - 88
-     - 122
-     - 109
      - pass, header check included
    * - ``make test``
+     - 1,022
+     - 4,954
      - 1,424
      - 8,309
-     - 2,062
-     - 11,262
-     - 19 of 19 target groups, 263 top-level rows (263 passed), 59 of 59
+     - 19 of 19 target groups, 314 top-level rows (314 passed), 59 of 59
        cover points
    * - ``make elab``
+     - 47
+     - 75
      - 99
      - 158
-     - 140
-     - 222
      - pass
    * - ``make formal``
+     - 132
+     - 137
      - 183
      - 187
-     - 346
-     - 328
      - 17 of 17 tasks
    * - ``make mutants``
+     - 106
+     - 431
      - 147
      - 738
-     - 241
-     - 1,003
      - 31 killed, 2 waived
    * - ``make coverage``
+     - 18
+     - 18
      - 46
      - 45
-     - 57
-     - 49
      - 98.4 % of lines, 97.4 % of branches
    * - Whole run (targets only)
+     - 1,374
+     - 5,663
      - 1,987
      - 9,525
-     - 2,968
-     - 12,973
      - pass
 
-The whole run took 33 minutes of wall time and 159 processor-minutes of its
-targets, against 50 and 216 before, with eight framing rows added. The build
-changes of section 11.1 account for part of the drop and the lighter load
-beside the run for the rest, which the two runs cannot separate. On two cores
-the same work would take about 80 minutes plus the package installation, and
-the aim of about 120 processor-minutes is not met. Further savings that were
+The whole run took 23 minutes of wall time and 94 processor-minutes of its
+targets, against 33 and 159 before, with 51 top-level rows added. Nothing in
+the builds or runners changed between the two runs, so the drop comes from
+the lighter load beside the run, and the processor time of a run beside
+heavier work can again exceed the aim of about 120 processor-minutes. On two
+cores the same work would take about 50 to 80 minutes plus the package
+installation. Further savings that were
 not made:
 
 * Rows of ``test-top-cov`` that add no line, branch or cover point could

@@ -71,20 +71,20 @@ says otherwise.
 - Line stores of 16 columns in the small build, spilled to memory by the row
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
-Not done yet: CAVLC does not reach about one coefficient per cycle; the layout
-of the design (`make pnr`) has passed on 23 of its 90 blocks of `syn/blocks.txt`
-(section Layout below), and the others have not been laid out; `make synth`
-has not run on the small build since the last changes of `ids_cmd`,
-`ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8`; CI takes more
-processor time than its aim of about 120 minutes, and its wall time is above
-the aim of half an hour. A release needs every block laid out and the
+Not done yet: CAVLC does not reach about one coefficient per cycle. The
+layout of the design (`make pnr`) has passed on 23 of its 90 blocks of
+`syn/blocks.txt` with the present constraints (section Layout below), and the
+others have not been laid out. The `make synth` figures below were measured
+before the constraints gave the ports a drive and a load and before the
+later RTL changes. The reset nets between units are timed by no run. A
+release needs every block laid out and the
 synthesis and gate-level runs on its own revision.
 The full list is in the Top-Level Verification document, section 8.
 
 ## Measured results
 
 The figures below were measured by the make targets named, in the CI run of
-revision `734b577` unless the row says otherwise. The cycle figures use the harness's fixed
+revision `ad39f6b` unless the row says otherwise. The cycle figures use the harness's fixed
 200-cycle memory latency on the throughput set (x264, IBBP, CABAC, 640x368
 with 920 macroblocks a picture, and 3840x64 or 1920x128 with 960), each stream
 measured alone.
@@ -96,28 +96,28 @@ measured alone.
 | Cycles per macroblock, large build, CAVLC QP 22 IBBP, I / P / B | at most 150 | 112.2 (96.8 / 99.6 / 125.6) | `make test-top-later` (`perf-cavlc-qp22`) |
 | Cycles per macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 600 | 504.8 / 485.6 / 454.0 | `make test-top-later` (`perf-small-qp*`) |
 | Cycles per macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 600 | 483.0 / 468.1 / 451.0 | `make test-top-later` (`perf-small-1920-qp*`) |
-| Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 736.9 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
+| Reference bytes per inter macroblock, large build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 730.2 / 730.2 / 581.0 | `make test-top-later` (`perf-large-qp*`) |
 | Reference bytes per inter macroblock, large build, 3840x64, QP 22 / 26 / 30 | at most 1,000 | 662.7 / 611.1 / 550.4 | `make test-top-later` (`perf-large-3840-qp*`) |
-| Reference bytes per inter macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 826.3 / 773.7 / 592.5 | `make test-top-later` (`perf-small-qp*`) |
+| Reference bytes per inter macroblock, small build, 640x368, QP 22 / 26 / 30 | at most 1,000 | 818.8 / 773.7 / 592.5 | `make test-top-later` (`perf-small-qp*`) |
 | Reference bytes per inter macroblock, small build, 1920x128, QP 22 / 26 / 30 | at most 1,000 | 669.0 / 681.9 / 641.6 | `make test-top-later` (`perf-small-1920-qp*`) |
 | Spill bytes per macroblock, small build, 640x368 / 1920x128 | none set | 1,010.1 / 924.0 | `make test-top-later` (`perf-small-*`) |
 | Mean outstanding reads, small build (limit 8), 640x368 / 1920x128 | none set | 4.91 to 5.61 / 4.47 to 4.81 | `make test-top-later` (`perf-small-*`) |
 | CABAC bins per cycle, QP 22 I slices, large build | at least 1.5 | 1.82 | `make test-cabac` (`i22-throughput`) |
 | CAVLC cycles per coefficient, x264 streams at QP 2 / 18 / 30 / CRF 24 | about one (design aim) | 1.16 / 1.26 / 1.54 / 1.78 | `make test-cavlc` |
-| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,094,626 cells, 142,666 flops, 160 macros; revision `02117a5` | `make synth` |
-| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +191.5 ps, worst path the CABAC engine to bit window loop; 1,213,843 cells, 146,273 flops, 182 macros; stitched on revision `1c0e7f7` from unit netlists of revisions `2d48877` to `1c0e7f7` with the RTL of `1c0e7f7` | `make synth` |
-| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; large build with the RTL of revision `1c0e7f7`, small build on revision `02117a5`, before the later changes of `ids_cmd`, `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8` | `make synth` |
-| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 23 of 90 pass (lowest setup slack `cabac_large` +78.0 ps, `spill_path_small` +116.6 ps, `cabac_loop_large` +118.8 ps with the CABAC loop +124.4 ps); none of the present list has failed; the rest not run (table in section Layout) | `make pnr` |
-| Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | pass on the netlists of the RTL of revision `1c0e7f7`, each passing the per-netlist input check on that revision: 23,151 cycles, every picture equal (`gls-top`, 52 min 17 s); every control output 0 in reset and known after it (`gls-reset`, 24 min 11 s); the check calls them stale at revision `734b577`, whose `Makefile` change (the `make test` grouping) is in every input set | `make gls-top`, `make gls-reset` |
+| Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,094,626 cells, 142,666 flops, 160 macros; revision `02117a5`, ports without drive or load | `make synth` |
+| Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +191.5 ps, worst path the CABAC engine to bit window loop; 1,213,843 cells, 146,273 flops, 182 macros; stitched on revision `1c0e7f7` from unit netlists of revisions `2d48877` to `1c0e7f7` with the RTL of `1c0e7f7`, ports without drive or load | `make synth` |
+| Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; large build with the RTL of revision `1c0e7f7`, small build on revision `02117a5`, before the later changes of `ids_cmd`, `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8`, ports without drive or load | `make synth` |
+| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 23 of 90 pass with every input driven by BUFx2 and every output loaded with 3.9 fF (lowest setup slack `cabac_large` +72.6 ps, `spill_path_small` +114.0 ps); `cabac_loop_large` +126.4 ps on the CABAC engine to bit window loop; none has failed; the rest not run (table in section Layout) | `make pnr` |
+| Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | pass on the netlists of the RTL of revision `1c0e7f7`, each passing the per-netlist input check on that revision: 23,151 cycles, every picture equal (`gls-top`, 52 min 17 s); every control output 0 in reset and known after it (`gls-reset`, 24 min 11 s); the RTL of `ids_cmd`, `ids_mbp`, `ids_cavlc` and `ids_cabac` has changed since, so they are stale | `make gls-top`, `make gls-reset` |
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
 The sets below were run by the make targets named, in the CI run of revision
-`734b577`.
+`ad39f6b`.
 
 | Set | Result | Make target |
 |---|---|---|
-| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (91), and the top-level sets | 19 of 19 target groups pass | `make test` |
-| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, byte-stream framing (trailing zeros, filler and ignored NAL units, emulation prevention bytes), slices moved forward and cut, corner cases, MBAFF in both builds, throughput | 263 rows: 263 passed, 0 failed, no expected failure, 59 of 59 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
+| Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (95), and the top-level sets | 19 of 19 target groups pass | `make test` |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, byte-stream framing (trailing zeros, filler and ignored NAL units, emulation prevention bytes), slices moved forward and cut, slices dropped after the last macroblock, pictures of 256 macroblock rows, one-edge resets after a status record, the co-located read bound, corner cases, MBAFF in both builds, throughput | 314 rows: 314 passed, 0 failed, no expected failure, 59 of 59 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers, slice sequencer markers) | 17 of 17 tasks pass | `make formal` |
 | Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 59 of 59 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, both proved by `make mutant-proofs`), 0 failed | `make mutants` |
@@ -130,37 +130,42 @@ The design is laid out block by block with the stock OpenROAD flow on ASAP7
 40,000 cells: a unit whole where it fits, otherwise its large children each
 as a block and its own logic with those children removed, and a module
 instantiated per lane or bank once. The port delays of a block are referred
-to a register of the block, and the resets are timed like any other input.
-Paths between blocks are timed only by `make synth`, before placement, and no
-layout of the whole design has been made (implementation document, section
-5). The table lists every block with the figures of `make pnr-summary`; a
+to a register of the block, every input is driven by the flow's BUFx2 and
+every output drives 3.9 fF, and the resets are timed like any other input
+inside the block. Paths between blocks are timed only by `make synth`, before
+placement, the reset nets between units by no run, and no layout of the whole
+design has been made (implementation document, sections 1 and 5). The table
+lists every block with the figures of `make pnr-summary`; a
 result counts when every net is routed, the router reports no DRC violation
 and neither corner has negative setup or hold slack. A block marked "not run"
-has not been laid out yet.
+has not been laid out yet. The blocks of revision `7a38cd8` were laid out
+before the last RTL changes; the flow's synthesized netlist of each is byte
+for byte the same at revision `f7ecdfc`, the last RTL change, so their
+results stand (implementation document, section 5.4).
 
 | Block | Build | Parameters | Cells | Result | Revision |
 |---|---|---|---|---|---|
-| `cabac_loop_large` | large | SMALL=0 | 18,873 | pass | `1c0e7f7` |
-| `spill_path_small` | small | SMALL=1 | 11,350 | pass | `7ecc4ea` |
+| `cabac_loop_large` | large | SMALL=0 | 19,277 | pass | `c8478f1` |
+| `spill_path_small` | small | SMALL=1 | 11,318 | pass | `7a38cd8` |
 | `axi_large` | large | SMALL=0 | -- | not run | -- |
 | `axi_small` | small | SMALL=1 | -- | not run | -- |
 | `axi_spill_large` | large | SMALL=0 | -- | not run | -- |
 | `axi_spill_small` | small | SMALL=1 | -- | not run | -- |
 | `axi_wr` | both | SMALL=0 | -- | not run | -- |
 | `bsr` | both | SMALL=0 | -- | not run | -- |
-| `bsr_dma` | both | SMALL=0 | 4,467 | pass | `1c0e7f7` |
+| `bsr_dma` | both | SMALL=0 | 4,439 | pass | `7a38cd8` |
 | `bsr_list` | both | SMALL=0 | -- | not run | -- |
-| `cabac_coef` | both | SMALL=0 | 14,576 | pass | `8103cf3` |
-| `cabac_ctl` | both | SMALL=0 | 17,904 | pass | `8103cf3` |
+| `cabac_coef` | both | SMALL=0 | 14,579 | pass | `7a38cd8` |
+| `cabac_ctl` | both | SMALL=0 | 18,138 | pass | `c8478f1` |
 | `cabac_ctx_large` | large | SMALL=0 | -- | not run | -- |
 | `cabac_ctx_small` | small | SMALL=1 | -- | not run | -- |
-| `cabac_init` | both | SMALL=0 | 9,763 | pass | `8103cf3` |
-| `cabac_large` | large | SMALL=0 | 4,222 | pass | `8103cf3` |
+| `cabac_init` | both | SMALL=0 | 9,763 | pass | `7a38cd8` |
+| `cabac_large` | large | SMALL=0 | 4,217 | pass | `c8478f1` |
 | `cabac_mb_large` | large | SMALL=0 | -- | not run | -- |
 | `cabac_mb_small` | small | SMALL=1 | -- | not run | -- |
 | `cabac_resid_large` | large | SMALL=0 | -- | not run | -- |
 | `cabac_resid_small` | small | SMALL=1 | -- | not run | -- |
-| `cabac_small` | small | SMALL=1 | 2,955 | pass | `8103cf3` |
+| `cabac_small` | small | SMALL=1 | 3,095 | pass | `c8478f1` |
 | `cavlc` | both | - | -- | not run | -- |
 | `cmd_fetch_large` | large | SMALL=0 | -- | not run | -- |
 | `cmd_fetch_small` | small | SMALL=1 | -- | not run | -- |
@@ -175,7 +180,7 @@ has not been laid out yet.
 | `dbf_emit` | both | SMALL=0 | -- | not run | -- |
 | `dbf_store_large` | large | SMALL=0 | -- | not run | -- |
 | `dbf_store_small` | small | SMALL=1 | -- | not run | -- |
-| `ent_mux` | both | - | 11,352 | pass | `8103cf3` |
+| `ent_mux` | both | - | 11,362 | pass | `c8478f1` |
 | `ipr_large` | large | SMALL=0 | -- | not run | -- |
 | `ipr_mbpred` | both | SMALL=0 | -- | not run | -- |
 | `ipr_nxn` | both | SMALL=0 | -- | not run | -- |
@@ -186,14 +191,14 @@ has not been laid out yet.
 | `itq_coll_small` | small | SMALL=1 | -- | not run | -- |
 | `itq_idct4` | both | SMALL=0 | -- | not run | -- |
 | `itq_idct8_1d` | both | - | -- | not run | -- |
-| `itq_idct8_large` | large | SMALL=0 | 5,682 | pass | `1c0e7f7` |
-| `itq_idct8_small` | small | SMALL=1 | 3,762 | pass | `1c0e7f7` |
-| `itq_lane_large` | large | SMALL=0 | 3,787 | pass | `1c0e7f7` |
+| `itq_idct8_large` | large | SMALL=0 | 5,681 | pass | `7a38cd8` |
+| `itq_idct8_small` | small | SMALL=1 | 3,759 | pass | `7a38cd8` |
+| `itq_lane_large` | large | SMALL=0 | 3,787 | pass | `7a38cd8` |
 | `itq_lane_small` | small | SMALL=1 | -- | not run | -- |
 | `itq_outbuf_large` | large | SMALL=0 | -- | not run | -- |
 | `itq_outbuf_small` | small | SMALL=1 | -- | not run | -- |
-| `itq_rowbuf_large` | large | SMALL=0 | 7,839 | pass | `1c0e7f7` |
-| `itq_rowbuf_small` | small | SMALL=1 | 7,141 | pass | `1c0e7f7` |
+| `itq_rowbuf_large` | large | SMALL=0 | 7,835 | pass | `7a38cd8` |
+| `itq_rowbuf_small` | small | SMALL=1 | 7,148 | pass | `7a38cd8` |
 | `itq_scale_large` | large | SMALL=0 | -- | not run | -- |
 | `itq_scale_small` | small | SMALL=1 | -- | not run | -- |
 | `itq_seq_large` | large | SMALL=0 | -- | not run | -- |
@@ -210,26 +215,26 @@ has not been laid out yet.
 | `mbp_nbr_small` | small | SMALL=1 | -- | not run | -- |
 | `mbp_out` | both | SMALL=0 | -- | not run | -- |
 | `mbp_small` | small | SMALL=1 | -- | not run | -- |
-| `mci` | both | SMALL=0 | 0 | pass | `a321baf` |
+| `mci` | both | SMALL=0 | 0 | pass | `7a38cd8` |
 | `mci_buf` | both | SMALL=0 | -- | not run | -- |
 | `mci_filt_lane` | both | SMALL=0 | -- | not run | -- |
 | `mci_filt_large` | large | SMALL=0 | -- | not run | -- |
-| `mci_filt_small` | small | SMALL=1 | 13,509 | pass | `a321baf` |
+| `mci_filt_small` | small | SMALL=1 | 13,501 | pass | `7a38cd8` |
 | `mci_rows` | both | SMALL=0 | -- | not run | -- |
 | `mci_seq_large` | large | SMALL=0 | -- | not run | -- |
 | `mci_seq_small` | small | SMALL=1 | -- | not run | -- |
 | `mci_wgt` | both | SMALL=0 | -- | not run | -- |
-| `mci_wp_lane` | both | SMALL=0 | 1,963 | pass | `1c0e7f7` |
+| `mci_wp_lane` | both | SMALL=0 | 1,963 | pass | `7a38cd8` |
 | `mci_wp_large` | large | SMALL=0 | -- | not run | -- |
 | `mci_wp_small` | small | SMALL=1 | -- | not run | -- |
 | `ref_data_large` | large | SMALL=0 | -- | not run | -- |
 | `ref_data_small` | small | SMALL=1 | -- | not run | -- |
-| `ref_large` | large | SMALL=0 | 17,255 | pass | `355b154` |
-| `ref_small` | small | SMALL=1 | 7,496 | pass | `7ecc4ea` |
-| `ref_tag_bank_large` | large | SMALL=0 | 13,868 | pass | `8103cf3` |
-| `ref_tag_bank_small` | small | SMALL=1 | 4,110 | pass | `7ecc4ea` |
-| `ref_tag_large` | large | SMALL=0 | 13,645 | pass | `8103cf3` |
-| `ref_tag_small` | small | SMALL=1 | 12,593 | pass | `7ecc4ea` |
+| `ref_large` | large | SMALL=0 | 17,232 | pass | `7a38cd8` |
+| `ref_small` | small | SMALL=1 | 7,482 | pass | `7a38cd8` |
+| `ref_tag_bank_large` | large | SMALL=0 | 13,852 | pass | `7a38cd8` |
+| `ref_tag_bank_small` | small | SMALL=1 | 4,118 | pass | `7a38cd8` |
+| `ref_tag_large` | large | SMALL=0 | 13,636 | pass | `7a38cd8` |
+| `ref_tag_small` | small | SMALL=1 | 12,601 | pass | `7a38cd8` |
 
 ## Repository
 
@@ -277,19 +282,18 @@ without counts, and fails when a test fails, a cover point is missed, or a
 unit below 90 percent of its lines or branches is not a known issue. The C++
 builds go through ccache (`build/ccache`).
 
-One CI run of revision `734b577` on a clean clone with an empty HOME, on
-eight cores beside two or three layout runs and a gate-level run, passed
-every target in 33 minutes of wall time and 159 processor-minutes of its
-targets (user and system): 138 for `make test`, 12 for `make mutants` and
-under 4 for each of the others. The harness model is compiled at `-O2`,
-`make elab` runs both builds side by side, each unit testbench build shares
-one compiled Verilator runtime through ccache, the reference model is built
-once, and `make mutants` does not repeat the unmutated tests that `make test`
-passed. On two cores the run would take about 80 processor-bound minutes
-plus the package installation, within the limit of a CI run but above the
-aim of about 120 processor-minutes. The top-level rows with the four harness
-builds take about 110 processor-minutes of it, so the aim cannot be met by
-the builds and runners alone (Top-Level Verification, sections 8 and 11).
+One CI run of revision `ad39f6b` on a clean clone with an empty HOME, on
+eight cores beside two layout runs, passed every target in 23 minutes of wall
+time and 94 processor-minutes of its targets (user and system): 83 for `make
+test`, 7 for `make mutants` and under 3 for each of the others. The run of
+revision `734b577`, beside two or three layout runs and a gate-level run,
+had taken 33 minutes and 159 processor-minutes, so the processor time grows
+with the load of the machine. The harness model is compiled at `-O2`, `make
+elab` runs both builds side by side, each unit testbench build shares one
+compiled Verilator runtime through ccache, the reference model is built once,
+and `make mutants` does not repeat the unmutated tests that `make test`
+passed. On two cores the run would take about 50 to 80 processor-bound
+minutes plus the package installation (Top-Level Verification, section 11).
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
 `make pnr` (layout of the blocks of `syn/blocks.txt`), `make gls` and

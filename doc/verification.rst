@@ -1205,7 +1205,9 @@ also runs every check of section 3.
    * - ``colocated-once-*``
      - IPB with spatial direct and one reference per list at 320x160,
        480x192 and 640x368, fixed 200-cycle latency, against the cycle
-       targets and the co-located read bound of section 3.2
+       targets, the co-located read bound of section 3.2 and the progress
+       bound of the co-located reader (``a_colr_progress``). They run on the
+       harness builds with counters (section 10)
      - later
      - R5, R1
    * - ``reset-status-b0`` to ``reset-status-b4``, ``-queue2``, ``-small``
@@ -1901,17 +1903,6 @@ Each line gives the reason.
        worst setup path is the CABAC engine to bit window loop (+126.4 ps).
        No block has failed with the present flow. The other blocks have not
        been laid out.
-   * - Co-located reader free test
-     - The free test of the two staging registers of ``ids_mbp_colr`` read
-       the hit vector of both registers inside the loop that formed it, so
-       its value depended on the order of evaluation. The hits now have a
-       block of their own. Neither Verilator run showed the old order at
-       fault: the ``colocated-once-*`` rows, the perf rows and the spaced
-       runs of ``test-mbp`` read every record once before and after the
-       change. A copy with the first register's free test reading the
-       other register's hit as 0 read 12 (large) and 4 (small) records
-       twice in the spaced runs of ``test-mbp``, so those runs would catch
-       the fault if it occurred. The copy was not kept.
    * - SLICE_COUNT width
      - SLICE_COUNT of the status record has 16 bits (Interface
        Specification, section 6.4), so a 4096x4096 picture of 65,536
@@ -2047,7 +2038,7 @@ Each line gives the reason.
        aim. Two cores would need about 50 to 80 minutes plus the package
        installation.
    * - Coverage run
-     - ``make coverage`` measures the unit tests, the default set and the 26
+     - ``make coverage`` measures the unit tests, the default set and the 30
        rows of ``dv/coverage/top_runs.txt`` only (section 10). The other
        full and later rows run on harness builds without counters, so they
        add nothing to its figures.
@@ -2519,6 +2510,16 @@ counters, and the other rows of the full and later sets (``test-top-rest``)
 on the plain builds in ``build/harness``. Together the two targets run every
 row of ``make test-top-all`` once.
 
+The two kinds of harness build do not evaluate an ``always_comb`` block alike.
+In the plain builds Verilator's data-flow optimization turns the block into
+expressions ordered by their dependencies, so a value that the block reads
+before it assigns it is read after the assignment. The counters keep the
+block as statements in source order, where such a read returns the value of
+the previous evaluation. The ``colocated-once-*`` rows are therefore listed
+in ``dv/coverage/top_runs.txt`` and run on the builds with counters, in which
+a free test of ``ids_mbp_colr`` that reads a staging hit before it is formed
+refetches records and fails the progress bound or the co-located read bound.
+
 The runs that feed the figures are listed below. They are groups of ``make
 test``, which run two or three at a time (``TEST_PARALLEL``).
 
@@ -2543,7 +2544,7 @@ test``, which run two or three at a time (``TEST_PARALLEL``).
      - the rows of the full and later sets named in
        ``dv/coverage/top_runs.txt``, each with what it adds (B pictures,
        direct modes, weighting, MBAFF, I_PCM, long-term references, damaged
-       and illegal streams, 16 references, 4096 wide)
+       and illegal streams, 16 references, 4096 wide, co-located reads)
 
 The reference model check (``model-check``) holds no RTL and writes no
 counts. The other rows of the full and later sets (the throughput rows among

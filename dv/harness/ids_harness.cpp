@@ -47,7 +47,9 @@ static void usage() {
       "                         cycle P+K, P the B handshake of the status record of\n"
       "                         --reset-picture; K 0 puts it in the first cycle that offers\n"
       "                         that B response, which is then not taken\n"
-      "  --latency random|fixed random 20..300, or fixed 200 with no backpressure\n"
+      "  --latency random|fixed|MIN-MAX  random 20..300, fixed 200 with no backpressure,\n"
+      "                         or random MIN..MAX\n"
+      "  --colocated-latency N  co-located reads answered N cycles after their AR\n"
       "  --ready P              ready and valid percentage for random latency\n"
       "  --in-order             no reordering across IDs\n"
       "  --stall MODE           w-spill, b, r or ref-slots: windows of stalls on one channel\n"
@@ -62,13 +64,18 @@ static void usage() {
       "                         spill-read, spill (both), writeback, colocated-read,\n"
       "                         stream-read, status-write\n"
       "  --inject-picture N     first picture that may take them (colocated-read: first B)\n"
-      "  --inject-count N       bursts answered with an error, at points drawn from the seed\n"
-      "                         (status-write: the status writes of N pictures in a row)\n"
+      "  --inject-count N|all   bursts answered with an error, at points drawn from the seed\n"
+      "                         (status-write: the status writes of N pictures in a row;\n"
+      "                         all, colocated-read only: every burst of the picture)\n"
+      "  --inject-beats B       first (the error on a read burst's first beat, the others\n"
+      "                         OKAY) or every\n"
       "  --inject-resp R        slverr or decerr\n"
       "  --inject-data D        stream-read and status-write: zero (read data zero, write\n"
       "                         data dropped) or keep (the burst carries its data)\n"
       "  --truncate-picture N   cut the last slice of picture N short, frame not compared\n"
       "  --truncate-percent P   share of that slice's bytes kept\n"
+      "  --empty-slice-data N   the slices of picture N end with the rbsp_stop_one_bit right\n"
+      "                         after their headers, frame not compared\n"
       "  --spill-write-error N  SLVERR on the deblocking spill writes of column 1 in\n"
       "                         picture N, which must be the last, small build\n"
       "  --spill-error-burst B  1 or 2: the record's first or second burst\n"
@@ -80,7 +87,8 @@ static void usage() {
 int main(int argc, char **argv) {
   HostOptions  options;
   MemoryConfig memory;
-  std::string  name = "top";
+  std::string  name       = "top";
+  bool         first_beat = false;
 
   for (int i = 1; i < argc; ++i) {
     std::string arg  = argv[i];
@@ -124,7 +132,21 @@ int main(int argc, char **argv) {
     else if (arg == "--inject-picture") options.inject_picture = std::atoi(next().c_str());
     else if (arg == "--truncate-picture") options.truncate_picture = std::atoi(next().c_str());
     else if (arg == "--truncate-percent") options.truncate_percent = std::atoi(next().c_str());
-    else if (arg == "--inject-count") options.inject_count = std::atoi(next().c_str());
+    else if (arg == "--inject-count") {
+      std::string count    = next();
+      options.inject_count = count == "all" ? 0 : std::atoi(count.c_str());
+      if (count != "all" && options.inject_count == 0) options.inject_count = -1;
+    }
+    else if (arg == "--inject-beats") {
+      std::string beats = next();
+      if (beats != "first" && beats != "every") {
+        std::printf("FAIL %s: injection beats must be first or every\n", name.c_str());
+        return 2;
+      }
+      first_beat = beats == "first";
+    }
+    else if (arg == "--empty-slice-data") options.empty_picture = std::atoi(next().c_str());
+    else if (arg == "--colocated-latency") memory.colocated_latency = std::atoi(next().c_str());
     else if (arg == "--inject-data") {
       std::string data = next();
       if (data != "zero" && data != "keep") {
@@ -145,11 +167,21 @@ int main(int argc, char **argv) {
       memory.ready_percent = std::atoi(next().c_str());
       memory.valid_percent = memory.ready_percent;
     } else if (arg == "--latency") {
-      if (next() == "fixed") {
+      std::string mode = next();
+      int         low = 0, high = 0;
+      char        tail = 0;
+      if (mode == "fixed") {
         memory.latency_min   = 200;
         memory.latency_max   = 200;
         memory.ready_percent = 100;
         memory.valid_percent = 100;
+      } else if (std::sscanf(mode.c_str(), "%d-%d%c", &low, &high, &tail) == 2 && low >= 1 &&
+                 high >= low) {
+        memory.latency_min = low;
+        memory.latency_max = high;
+      } else if (mode != "random") {
+        std::printf("FAIL %s: latency must be random, fixed or MIN-MAX\n", name.c_str());
+        return 2;
       }
     } else if (arg == "--help") {
       usage();
@@ -185,8 +217,25 @@ int main(int argc, char **argv) {
     std::printf("FAIL %s: injection response must be slverr or decerr\n", name.c_str());
     return 2;
   }
-  if (!traffic.empty() && (options.inject_count < 1 || options.inject_count > 8)) {
-    std::printf("FAIL %s: injection count must be 1 to 8\n", name.c_str());
+  if (!traffic.empty() && (options.inject_count < 0 || options.inject_count > 8 ||
+                           (options.inject_count == 0 && traffic != "colocated-read"))) {
+    std::printf("FAIL %s: injection count must be 1 to 8, or all for colocated-read\n",
+                name.c_str());
+    return 2;
+  }
+  if (first_beat && traffic.empty()) {
+    std::printf("FAIL %s: --inject-beats needs --inject-error\n", name.c_str());
+    return 2;
+  }
+  if (options.empty_picture >= 0 &&
+      (options.access_units || options.empty_picture == options.truncate_picture)) {
+    std::printf("FAIL %s: --empty-slice-data takes neither --access-units nor the picture of "
+                "--truncate-picture\n",
+                name.c_str());
+    return 2;
+  }
+  if (memory.colocated_latency < 0) {
+    std::printf("FAIL %s: the co-located latency must not be negative\n", name.c_str());
     return 2;
   }
   if (options.truncate_percent < 0 || options.truncate_percent > 99) {
@@ -221,6 +270,7 @@ int main(int argc, char **argv) {
   int    result = 1;
   {
     Bench bench(IDS_SMALL != 0, memory, options.seed, report);
+    bench.memory.error_first_beat = first_beat;
     Host  host(bench, options);
     try {
       if (host.load_stream()) result = host.run();

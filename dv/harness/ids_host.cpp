@@ -147,6 +147,14 @@ bool Host::load_stream() {
   }
   if (options_.max_pictures > 0 && int(pictures_.size()) > options_.max_pictures)
     pictures_.resize(options_.max_pictures);
+  if (options_.empty_picture >= 0) {
+    if (options_.empty_picture >= int(pictures_.size())) {
+      report_.fail(format("--empty-slice-data %d: the stream has %zu pictures",
+                          options_.empty_picture, pictures_.size()));
+      return false;
+    }
+    if (!empty_slice_data(pictures_[size_t(options_.empty_picture)])) return false;
+  }
   if (options_.truncate_picture >= 0 && options_.truncate_picture < int(pictures_.size())) {
     CodedPicture &picture = pictures_[size_t(options_.truncate_picture)];
     size_t        length  = picture.bytes.size() - picture.last_slice;
@@ -216,6 +224,59 @@ bool Host::load_stream() {
                       pictures_.size(), width_mbs_, height_mbs_, pitch_,
                       sps.frame_mbs_only ? "frames" : "MBAFF", sps.poc_type,
                       sps.max_num_ref_frames));
+  return true;
+}
+
+// Each slice NAL unit keeps its header and ends there: CAVLC puts the
+// rbsp_stop_one_bit right after the header, CABAC after the alignment ones
+bool Host::empty_slice_data(CodedPicture &picture) {
+  std::vector<NalUnit> units = split_nal_units(picture.bytes);
+  if (units.size() != picture.slices.size()) {
+    report_.fail(format("empty slice data: %zu NAL units for %zu slices", units.size(),
+                        picture.slices.size()));
+    return false;
+  }
+  bool                 cabac = picture.pps.entropy_coding_mode;
+  std::vector<uint8_t> bytes;
+  for (size_t n = 0; n < units.size(); ++n) {
+    const NalUnit     &nal    = units[n];
+    const SliceHeader &header = picture.slices[n];
+    if (header.data_bits == 0) {
+      report_.fail(format("empty slice data: slice %zu has a truncated header", n));
+      return false;
+    }
+
+    // RBSP: header bits, alignment ones (CABAC), stop bit, zero bits
+    std::vector<bool> bits;
+    for (size_t k = 0; k < header.data_bits; ++k)
+      bits.push_back(nal.rbsp[k / 8] >> (7 - k % 8) & 1);
+    while (cabac && bits.size() % 8) bits.push_back(true);
+    bits.push_back(true);
+    while (bits.size() % 8) bits.push_back(false);
+    std::vector<uint8_t> rbsp(bits.size() / 8, 0);
+    for (size_t k = 0; k < bits.size(); ++k)
+      if (bits[k]) rbsp[k / 8] |= uint8_t(0x80 >> (k % 8));
+
+    // Start code, NAL header byte, emulation prevention
+    if (n + 1 == units.size()) picture.last_slice = bytes.size();
+    bytes.insert(bytes.end(), {0, 0, 0, 1});
+    bytes.push_back(uint8_t(nal.ref_idc << 5 | nal.type));
+    int zeros = 0;
+    for (uint8_t byte : rbsp) {
+      if (zeros >= 2 && byte <= 3) {
+        bytes.push_back(3);
+        zeros = 0;
+      }
+      bytes.push_back(byte);
+      zeros = byte == 0 ? zeros + 1 : 0;
+    }
+  }
+  size_t old_size    = picture.bytes.size();
+  picture.bytes      = bytes;
+  picture.header_end = slice_header_bytes(bytes, split_nal_units(bytes)[0],
+                                          picture.slices[0].header_bits);
+  report_.info(format("empty slice data: %zu slices, %zu stream bytes cut to %zu", units.size(),
+                      old_size, bytes.size()));
   return true;
 }
 
@@ -347,6 +408,7 @@ void Host::check_after_hardware_reset() {
 // ----------------------------------------------------------------------------
 int Host::run() {
   bench_.memory.check = [this](const Access &access) { return check_access(access); };
+  bench_.memory.check_handshake = [this](const Access &access) { return check_ownership(access); };
   bench_.memory.on_write_address = [this](uint32_t id, uint64_t addr) { on_write_address(id, addr); };
   bench_.memory.on_write_response = [this](uint32_t id, uint64_t addr) { on_write_response(id, addr); };
   bench_.memory.on_error_response = [this](bool write, uint32_t id, uint64_t addr, uint32_t beats) {
@@ -519,6 +581,13 @@ bool Host::try_submit(int index) {
   buffers_[buffer].in_dpb  = true;
   buffers_[buffer].tainted = job.tainted;
   if (takes_injection(index) && plan_injection(job, job_index)) buffers_[buffer].tainted = true;
+  if (index == options_.empty_picture) {
+    job.tainted              = true;
+    job.empty_data           = true;
+    job.expect_stream_error  = true;
+    run_expects_errors_      = true;
+    buffers_[buffer].tainted = true;
+  }
   if (index == options_.truncate_picture) {
     job.tainted               = true;
     job.stream_errors_allowed = true;
@@ -537,7 +606,6 @@ bool Host::try_submit(int index) {
     uint64_t half   = stride / 2;
     uint64_t slot   = spill_base_ + 3 * stride * uint64_t(width_mbs_) + stride;  // store 3, column 1
     uint64_t burst  = slot + (options_.spill_error_burst == 2 ? half : 0);
-    jobs_.back().expect_axi_err  = true;
     jobs_.back().frame_unchecked = true;
     run_expects_errors_          = true;
     bench_.memory.error_ranges.push_back({burst, half, false, true, 2});
@@ -545,7 +613,6 @@ bool Host::try_submit(int index) {
 
   // SLVERR on one co-located write, which no later P picture reads
   if (index == options_.motion_write_error) {
-    jobs_.back().expect_axi_err = true;
     jobs_.back().cover_name     = "axi_write_error_flagged";
     run_expects_errors_         = true;
     bench_.memory.error_ranges.push_back({buffers_[buffer].motion, 16, false, true, 2});
@@ -573,6 +640,8 @@ void Host::write_job(Job &job) {
   if (job.param_addr == 0) job.param_addr = param_addr_[entry];
   if (job.dpb_addr == 0) job.dpb_addr = dpb_addr_[entry];
   if (job.status_addr == 0) job.status_addr = status_addr_[entry];
+  job.ring_addr  = ring_base_ + uint64_t(entry) * IDS_DESC_BYTES;
+  job.spill_base = spill_base_ + job.spill_offset;
 
   // Byte stream at a random byte offset
   if (job.picture >= 0) {
@@ -586,6 +655,7 @@ void Host::write_job(Job &job) {
   const CodedPicture &coded = pictures_[job.picture >= 0 ? job.picture : 0];
   const Sps          &sps   = coded.sps;
   const Pps          &pps   = coded.pps;
+  job.poc_cycle_len         = sps.poc_type == 1 ? uint32_t(sps.num_ref_frames_in_poc_cycle) : 0;
   std::vector<uint8_t> param(IDS_PARAM_BYTES, 0);
   put32(param, IDS_PARAM_SIZE, job.width_mbs | (job.height_mbs << IDS_SIZE_HEIGHT_MBS_SHIFT));
   put32(param, IDS_PARAM_PITCH, job.pitch);
@@ -676,6 +746,7 @@ void Host::ring_doorbell(int count, uint32_t reserved_bits) {
   for (int i = 0; i < count; ++i) {
     Job &job         = jobs_[jobs_.size() - count + i];
     job.submit_cycle = bench_.cycle;
+    job.queued_cycle = bench_.cycle + 2;
     if (int(jobs_.size()) - count + i == first_open_) job.start_cycle = bench_.cycle;
   }
   tail_ += count;
@@ -780,7 +851,7 @@ void Host::service_irq() {
   bool error_expected = false;
   for (int i = 0; i < advanced; ++i) {
     const Job &job = jobs_[head_ - queue_base_ + i];
-    error_expected |= job.expect_axi_err || job.expect_reject || job.expect_stream_error;
+    error_expected |= expects_axi(job) || job.expect_reject || job.expect_stream_error;
   }
   if (injects_errors() && advanced && error_expected != bool(status & IDS_IRQ_PIC_ERROR))
     report_.fail(format("IRQ_STATUS 0x%x as QUEUE_HEAD passed %d pictures, PIC_ERROR expected %s",

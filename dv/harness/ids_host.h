@@ -47,11 +47,12 @@ struct HostOptions {
   std::string inject_traffic;          // spill-write, spill-read, spill, writeback, colocated-read,
                                        // stream-read, status-write
   int         inject_picture     = 1;  // first picture that may take the errors, decode order
-  int         inject_count       = 1;  // bursts answered with an error
+  int         inject_count       = 1;  // bursts answered with an error, 0 for every burst
   uint32_t    inject_resp        = 2;  // SLVERR, or DECERR
   bool        inject_data_kept   = false;  // stream-read, status-write: the burst keeps its data
   int         truncate_picture   = -1; // picture whose last slice is cut short
   int         truncate_percent   = 30; // share of that slice's bytes kept
+  int         empty_picture      = -1; // picture whose slices end right after their headers
   int         spill_write_error  = -1; // picture whose column 1 deblocking spill writes get SLVERR
   int         spill_error_burst  = 1;  // on the first or the second burst of the record
   double      target_cycles      = 0;  // cycles per macroblock, 0 for none
@@ -121,7 +122,8 @@ struct Job {
   // Expectations
   bool     expect_reject  = false;
   uint32_t expect_reason  = 0;
-  bool     expect_axi_err = false;
+  bool     expect_axi_err = false;  // set-up read error of a rejected picture
+  uint32_t axi_errors     = 0;      // decode bursts of the picture answered with an error
   bool     frame_unchecked = false;  // spill data lost, so the frame differs
   bool     no_set_up_read = false;
   uint32_t whole_read_errors = 0;  // set-up regions answered with an error on every burst
@@ -133,6 +135,7 @@ struct Job {
   bool     tainted               = false;  // refers to a tainted buffer, frame not compared
   bool     stream_errors_allowed = false;
   bool     expect_stream_error   = false;  // slice cut short: a stream class must be flagged
+  bool     empty_data            = false;  // no slice data: every slice ends in TRUNC
   int      damaged_row           = -1;     // first macroblock row that lost spilled data
   std::vector<uint64_t>    lost_writes;    // write-back bursts answered with an error
   std::vector<std::string> error_covers;
@@ -142,6 +145,14 @@ struct Job {
   bool     status_error_hit      = false;
   uint64_t status_error_events   = 0;      // status write errors up to its own B response
   std::vector<uint8_t>     status_shadow;  // record beats whose write was dropped
+
+  // Ownership: queued from the cycle after the QUEUE_TAIL write's access
+  // phase until QUEUE_HEAD passes it, two cycles after its status B handshake
+  uint64_t ring_addr      = 0;
+  uint64_t spill_base     = 0;
+  uint32_t poc_cycle_len  = 0;
+  uint64_t queued_cycle   = UINT64_MAX;
+  uint64_t passed_cycle   = UINT64_MAX;
 
   // Progress
   bool     status_written = false;
@@ -191,6 +202,12 @@ class Host {
 
   // Memory checks
   std::string check_access(const Access &access);
+  std::string check_ownership(const Access &access);
+  bool        owns(const Job &job, const Access &access) const;
+  std::string region_owner(const Access &access) const;
+  int         attributed_job(bool write, uint32_t id, uint64_t addr, uint32_t beats) const;
+  int         head_job() const;
+  bool        expects_axi(const Job &job) const { return job.expect_axi_err || job.axi_errors > 0; }
   std::string spill_layout(const Access &access, const Job &job) const;
   void        on_write_address(uint32_t id, uint64_t addr);
   void        on_write_response(uint32_t id, uint64_t addr);
@@ -213,8 +230,10 @@ class Host {
   };
   bool     injects_spill() const;
   bool     injects_errors() const {
-    return !options_.inject_traffic.empty() || options_.truncate_picture >= 0;
+    return !options_.inject_traffic.empty() || options_.truncate_picture >= 0 ||
+           options_.empty_picture >= 0;
   }
+  bool     empty_slice_data(CodedPicture &picture);
   uint32_t injected_classes() const;
   bool     takes_injection(int index) const;
   bool     plan_injection(Job &job, int job_index);
@@ -340,6 +359,7 @@ class Host {
   uint64_t                   writeback_bursts_ = 0;
   uint64_t                   colocated_reads_  = 0;
   uint64_t                   stream_reads_     = 0;
+  uint64_t                   every_burst_hits_ = 0;  // bursts failed under --inject-count all
   uint64_t                   status_error_events_ = 0;  // status writes answered with an error
   std::array<uint64_t, 16>   injected_class_pictures_{};
 };

@@ -169,6 +169,133 @@ std::string Host::check_access(const Access &access) {
   return "write on a reference fill ID";
 }
 
+// ----------------------------------------------------------------------------
+// Ownership of the regions of queued pictures
+// ----------------------------------------------------------------------------
+// Interface Specification, section 6.8: the regions of a picture belong to
+// the block from the QUEUE_TAIL write that queues it until QUEUE_HEAD passes
+// it. Each ID class reaches its own kind of region (section 8.1), and reads
+// of reference and co-located data stay inside the buffers of a reference
+// slot in that picture's DPB table.
+bool Host::owns(const Job &job, const Access &access) const {
+  uint64_t begin  = access.addr;
+  uint64_t end    = access.addr + uint64_t(kBeatBytes) * access.beats;
+  uint32_t id     = access.id;
+  auto     inside = [&](uint64_t base, uint64_t size) { return begin >= base && end <= base + size; };
+  uint64_t luma_size   = uint64_t(job.pitch) * job.height_mbs * 16;
+  uint64_t motion_size = uint64_t(IDS_COL_RECORD_BYTES) * job.width_mbs * job.height_mbs;
+  uint64_t spill_size  = kSpillPerMbCol * job.width_mbs;
+  bool     spill       = bench_.small && id >= kSpillIdFirst && id <= kSpillIdLast;
+
+  if (!access.write) {
+    if (id < 0x04) {
+      uint64_t poc_bytes = (uint64_t(job.poc_cycle_len) * 4 + kBeatBytes - 1) / kBeatBytes *
+                           kBeatBytes;
+      return inside(job.ring_addr, IDS_DESC_BYTES) || inside(job.param_addr, kParamSetUpBytes) ||
+             inside(job.param_addr + kPocTableOffset, poc_bytes) ||
+             inside(job.dpb_addr, kDpbTableBytes);
+    }
+    if (id < 0x08) {
+      uint64_t first = job.stream_addr / kBeatBytes * kBeatBytes;
+      uint64_t last  = (job.stream_addr + job.stream_len + kBeatBytes - 1) / kBeatBytes *
+                       kBeatBytes;
+      return job.stream_len && inside(first, last - first);
+    }
+    if (spill) return inside(job.spill_base, spill_size);
+    if (id < 0x10) return false;
+    for (const SlotEntry &entry : job.table) {
+      if (!is_reference(entry)) continue;
+      if (id < 0x18 && inside(entry.motion_base, motion_size)) return true;
+      if (id >= kRefIdFirst &&
+          (inside(entry.luma_base, luma_size) || inside(entry.chroma_base, luma_size / 2)))
+        return true;
+    }
+    return false;
+  }
+
+  if (id < 0x04) return inside(job.status_addr, IDS_STATUS_RECORD_BYTES);
+  if (spill) return inside(job.spill_base, spill_size);
+  if (job.cur_slot >= kSlotCount) return false;
+  const SlotEntry &own = job.table[job.cur_slot];
+  if (id >= 0x08 && id < 0x10)
+    return inside(own.luma_base, luma_size) || inside(own.chroma_base, luma_size / 2);
+  if (id >= 0x10 && id < 0x18) return inside(own.motion_base, motion_size);
+  return false;
+}
+
+// The picture whose regions hold a burst that no queued picture owns
+std::string Host::region_owner(const Access &access) const {
+  for (size_t k = jobs_.size(); k-- > 0;) {
+    const Job &job = jobs_[k];
+    if (!owns(job, access)) continue;
+    if (job.passed_cycle != UINT64_MAX)
+      return format(", a region of picture %d (tag 0x%x), which QUEUE_HEAD passed in cycle %llu",
+                    job.picture, job.tag, (unsigned long long)job.passed_cycle);
+    return format(", a region of picture %d (tag 0x%x), queued from cycle %llu", job.picture,
+                  job.tag, (unsigned long long)job.queued_cycle);
+  }
+  return ", in no region of any picture of the run";
+}
+
+std::string Host::check_ownership(const Access &access) {
+  uint64_t    now = bench_.cycle;
+  std::string queued;
+  for (size_t k = first_open_ >= 2 ? first_open_ - 2 : 0; k < jobs_.size(); ++k) {
+    const Job &job = jobs_[k];
+    if (now < job.queued_cycle || now >= job.passed_cycle) continue;
+    if (owns(job, access)) return "";
+    queued += format("%s%d", queued.empty() ? "" : ", ", job.picture);
+  }
+  uint32_t    id   = access.id;
+  const char *kind = access.write ? (id < 0x04   ? "status write"
+                                     : id < 0x08 ? "write on a byte stream ID"
+                                     : id < 0x10 ? "frame write"
+                                     : id < 0x18 ? "co-located write"
+                                     : id < 0x20 ? "spill write"
+                                                 : "write on a reference fill ID")
+                                  : (id < 0x04   ? "set-up read"
+                                     : id < 0x08 ? "byte stream read"
+                                     : id < 0x10 ? "read on a write-back ID"
+                                     : id < 0x18 ? "co-located read"
+                                     : id < 0x20 ? "spill read"
+                                                 : "reference fill");
+  if (queued.empty())
+    return format("%s with no picture queued%s", kind, region_owner(access).c_str());
+  return format("%s outside the regions of the queued pictures (%s)%s", kind, queued.c_str(),
+                region_owner(access).c_str());
+}
+
+// The oldest picture QUEUE_HEAD has not passed, which the decode reads belong
+// to: a picture starts after the previous one's PIC_DONE (section 6.4)
+int Host::head_job() const {
+  for (size_t k = first_open_ >= 2 ? first_open_ - 2 : 0; k < jobs_.size(); ++k) {
+    const Job &job = jobs_[k];
+    if (bench_.cycle >= job.queued_cycle && bench_.cycle < job.passed_cycle) return int(k);
+  }
+  return -1;
+}
+
+// The picture whose status record reports an error response to a burst, -1
+// for none. Writes belong to the oldest picture without its status record's
+// B response, whose writes alone are allowed (section 6.8). The set-up reads
+// and the status write are reported by no record (section 4.9).
+int Host::attributed_job(bool write, uint32_t id, uint64_t addr, uint32_t beats) const {
+  if (write) return id < 0x04 || first_open_ >= int(jobs_.size()) ? -1 : first_open_;
+  if (id >= 0x04) return head_job();
+  Access access;
+  access.id    = id;
+  access.addr  = addr;
+  access.beats = beats;
+  for (size_t k = first_open_ >= 2 ? first_open_ - 2 : 0; k < jobs_.size(); ++k) {
+    const Job &job   = jobs_[k];
+    uint64_t   table = job.param_addr + kPocTableOffset;
+    if (bench_.cycle >= job.queued_cycle && bench_.cycle < job.passed_cycle && owns(job, access) &&
+        addr >= table && addr < table + kPocTableBytes)
+      return int(k);
+  }
+  return -1;
+}
+
 void Host::on_write_address(uint32_t id, uint64_t addr) {
   if (id >= 0x04) return;
   int pending = bench_.memory.outstanding_writes_in(0x08, 0x17);
@@ -185,6 +312,7 @@ void Host::on_write_response(uint32_t id, uint64_t addr) {
   if (job->status_error_hit) job->status_error_events = ++status_error_events_;
   job->status_written = true;
   job->end_cycle      = bench_.cycle;
+  job->passed_cycle   = bench_.cycle + 2;
   job->ref_beats      = bench_.memory.read_beats[3] - ref_mark_;
   ref_mark_           = bench_.memory.read_beats[3];
   if (job->picture >= 0 && pictures_[job->picture].type != 'I') ref_beats_pb_ += job->ref_beats;
@@ -203,6 +331,8 @@ void Host::on_write_response(uint32_t id, uint64_t addr) {
 // event each however many of their bursts failed (Interface Specification,
 // sections 4.9 and 10.1). The descriptor read is a single burst.
 void Host::on_error_response(bool write, uint32_t id, uint64_t addr, uint32_t beats) {
+  int owner = attributed_job(write, id, addr, beats);
+  if (owner >= 0) jobs_[size_t(owner)].axi_errors++;
   uint64_t begin = addr;
   uint64_t end   = addr + uint64_t(kBeatBytes) * beats;
   if (!write && id < 0x04) {
@@ -351,13 +481,12 @@ void Host::check_status_record(const Job &job) {
   ignore[0x28 / 4]   = true;
   if (job.expect_reject) {
     expected[0x00 / 4] = IDS_RESULT_DONE | IDS_RESULT_REJECTED | IDS_RESULT_ERROR;
-    expected[0x04 / 4] = (1u << IDS_ERR_REJECT) | (job.expect_axi_err ? 1u << IDS_ERR_AXI : 0);
+    expected[0x04 / 4] = (1u << IDS_ERR_REJECT) | (expects_axi(job) ? 1u << IDS_ERR_AXI : 0);
     expected[0x08 / 4] = job.expect_reason;
   } else {
     const CodedPicture &coded  = pictures_[job.picture];
     const SliceHeader  &header = coded.slices[0];
-    expected[0x00 / 4]         = IDS_RESULT_DONE | (job.expect_axi_err ? IDS_RESULT_ERROR : 0);
-    expected[0x04 / 4]         = job.expect_axi_err ? 1u << IDS_ERR_AXI : 0;
+    expected[0x04 / 4]         = expects_axi(job) ? 1u << IDS_ERR_AXI : 0;
     expected[0x10 / 4]         = uint32_t(job.dpb_entry.top_poc);
     expected[0x14 / 4]         = uint32_t(job.dpb_entry.bottom_poc);
     expected[0x18 / 4] = uint32_t(header.frame_num) | uint32_t(header.nal_ref_idc) << 16 |
@@ -369,6 +498,17 @@ void Host::check_status_record(const Job &job) {
                        (header.mmco.size() > IDS_MAX_MMCO ? IDS_MARKING_OVERFLOW : 0) | stored << 8;
     expected[0x1C / 4] = marking;
     expected[0x20 / 4] = uint32_t(coded.slices.size());
+
+    // Without slice data every slice is closed in its first macroblock
+    // (Interface Specification, section 10.2), so the picture is concealed
+    if (job.empty_data) {
+      expected[0x04 / 4] |= 1u << IDS_ERR_TRUNC;
+      expected[0x24 / 4] = job.width_mbs * job.height_mbs;
+      uint32_t flags     = get32(record, 0x04);
+      for (uint32_t c = 0; c < IDS_NUM_ERR; ++c)
+        if (c != IDS_ERR_AXI && (flags >> c & 1)) ++injected_class_pictures_[c];
+    }
+    expected[0x00 / 4] = IDS_RESULT_DONE | (expected[0x04 / 4] ? IDS_RESULT_ERROR : 0);
 
     // A damaged stream may flag errors, conceal and drop slices; the frame
     // comparison against the model decides
@@ -584,7 +724,18 @@ bool Host::final_checks() {
   if (head != (uint32_t(tail_) & IDS_QUEUE_COUNT_MASK))
     report_.fail(format("QUEUE_HEAD %u at the end, QUEUE_TAIL %d", head, tail_ & 7));
   for (int i = 0; i < 4; ++i) bench_.tick();
-  if (!bench_.memory.idle()) report_.fail("AXI transactions outstanding at the end");
+  if (!bench_.memory.idle()) {
+    report_.fail(format("AXI transactions outstanding at the end, %d reads and %d writes",
+                        bench_.memory.outstanding_reads(), bench_.memory.outstanding_writes()));
+
+    // Run on until the port is idle, so that whatever the block issues after
+    // the late responses still meets the address checks
+    uint64_t start = bench_.cycle;
+    while (!bench_.memory.idle() && bench_.cycle - start < options_.hang_cycles) bench_.tick();
+    report_.info(format("port %s %llu cycles after the end",
+                        bench_.memory.idle() ? "idle" : "still busy",
+                        (unsigned long long)(bench_.cycle - start)));
+  }
   if (bench_.irq()) report_.fail("irq high at the end with every cause cleared");
   return !report_.failed();
 }

@@ -87,7 +87,7 @@ bool Host::load_model_status() {
 void Host::check_model_status(const Job &job, const uint8_t *record) {
   if (model_status_.empty() || job.picture < 0) return;
   const ModelStatus &status   = model_status_[size_t(job.picture)];
-  uint32_t           expected = status.err_flags | (job.expect_axi_err ? 1u << IDS_ERR_AXI : 0);
+  uint32_t           expected = status.err_flags | (expects_axi(job) ? 1u << IDS_ERR_AXI : 0);
   struct Word {
     const char *name;
     uint32_t    offset;

@@ -85,7 +85,6 @@ bool Host::plan_injection(Job &job, int job_index) {
   }
 
   inject_target_      = job_index;
-  job.expect_axi_err  = true;
   run_expects_errors_ = true;
 
   if (injects_spill()) {
@@ -124,6 +123,13 @@ bool Host::plan_injection(Job &job, int job_index) {
       job.stream_errors_allowed = true;
       job.stream_damaged        = true;
     }
+  }
+
+  if (options_.inject_count == 0) {
+    report_.info(format("injection: %s on every %s burst of picture %d%s", resp, traffic.c_str(),
+                        job.picture,
+                        bench_.memory.error_first_beat ? ", on the first beat" : ""));
+    return true;
   }
 
   uint64_t writeback_bursts = uint64_t(height) * 24 * ((width + 3) / 4);
@@ -172,7 +178,19 @@ uint32_t Host::inject_response(bool write, uint32_t id, uint64_t addr, uint32_t 
     job->error_covers.push_back("status_write_error_completed");
     return options_.inject_resp;
   }
-  if (inject_target_ < 0 || !job) return 0;
+  if (inject_target_ < 0) return 0;
+
+  // Every co-located read of the picture, by the picture its status record
+  // must report it in
+  if (options_.inject_count == 0) {
+    if (write || id < 0x10 || id >= kSpillIdFirst ||
+        attributed_job(write, id, addr, beats) != inject_target_)
+      return 0;
+    if (every_burst_hits_++ == 0)
+      jobs_[size_t(inject_target_)].error_covers.push_back("colocated_read_error_flagged");
+    return options_.inject_resp;
+  }
+  if (!job) return 0;
   if (first_open_ != inject_job_) {
     inject_job_ = first_open_;
     for (int direction = 0; direction < 2; ++direction)
@@ -265,6 +283,12 @@ void Host::check_injection_reached(const Job &job) {
                               job.picture, way ? "writes" : "reads", store, spill_pass_[way][store] + 1,
                               job.height_mbs - 1));
   }
+  if (options_.inject_count == 0 && every_burst_hits_ == 0)
+    report_.fail(format("picture %d ended with no %s burst, so no error was injected", job.picture,
+                        options_.inject_traffic.c_str()));
+  if (options_.inject_count == 0 && every_burst_hits_)
+    report_.info(format("picture %d: %llu %s bursts answered with an error", job.picture,
+                        (unsigned long long)every_burst_hits_, options_.inject_traffic.c_str()));
   for (const InjectPoint &point : inject_points_) {
     if (point.hit) continue;
     if (injects_spill())
@@ -291,8 +315,8 @@ void Host::check_injected_status(const Job &job, const uint8_t *record) {
     report_.fail(format("picture %d status record RESULT 0x%08x, expected DONE and ERROR", job.picture,
                         result));
   uint32_t classes = injected_classes();
-  uint32_t allowed = classes | (job.expect_axi_err ? 1u << IDS_ERR_AXI : 0);
-  if (job.expect_axi_err && !(flags & (1u << IDS_ERR_AXI)))
+  uint32_t allowed = classes | (expects_axi(job) ? 1u << IDS_ERR_AXI : 0);
+  if (expects_axi(job) && !(flags & (1u << IDS_ERR_AXI)))
     report_.fail(format("picture %d status record ERR_FLAGS 0x%08x lacks AXI", job.picture, flags));
   if (job.expect_stream_error && (!(flags & kStreamClasses) || concealed == 0))
     report_.fail(format("picture %d, its last slice cut short: ERR_FLAGS 0x%08x and CONCEALED %u, "

@@ -140,14 +140,19 @@ void AxiMemory::check_burst(bool write, uint32_t id, uint64_t addr, uint32_t len
     violation(text.str() + ": second read outstanding on one ID");
   }
 
+  Access access;
+  access.write = write;
+  access.id    = id;
+  access.addr  = addr;
+  access.beats = len + 1;
+  access.strb  = 0xFFFF;
+  if (check_handshake) {
+    std::string result = check_handshake(access);
+    if (!result.empty()) violation(text.str() + ": " + result);
+  }
+
   // Reads are checked per burst, write beats with their strobes
   if (!check || write) return;
-  Access access;
-  access.write       = false;
-  access.id          = id;
-  access.addr        = addr;
-  access.beats       = len + 1;
-  access.strb        = 0xFFFF;
   std::string result = check(access);
   if (!result.empty()) violation(text.str() + ": " + result);
 }
@@ -224,11 +229,12 @@ void AxiMemory::drive(AxiPorts &ports) {
     }
     if (r_active_ && chance(config_.valid_percent)) {
       const ReadBurst &burst = reads_[r_id_].front();
+      bool             clean = error_first_beat && burst.sent > 0;
       next.rvalid            = true;
       next.rid               = burst.id;
-      next.rresp             = burst.resp;
+      next.rresp             = clean ? 0 : burst.resp;
       next.rlast             = (burst.sent + 1 == burst.beats);
-      if (burst.resp == 0 || burst.keep)
+      if (burst.resp == 0 || burst.keep || clean)
         read_bytes(burst.addr + uint64_t(burst.sent) * kBeatBytes, next.rdata, kBeatBytes);
     }
   }
@@ -428,7 +434,9 @@ void AxiMemory::clock() {
     burst.id    = sampled_.arid;
     burst.addr  = sampled_.araddr;
     burst.beats = sampled_.arlen + 1;
-    burst.ready = cycle + latency();
+    bool colocated = burst.id >= 0x10 && burst.id < kSpillIdFirst;
+    burst.ready = cycle + (colocated && config_.colocated_latency > 0 ? config_.colocated_latency
+                                                                      : latency());
     burst.resp  = error_resp(burst.addr, burst.beats, false);
     if (!burst.resp && respond) {
       burst.resp = respond(false, burst.id, burst.addr, burst.beats);

@@ -55,6 +55,7 @@ struct MemoryConfig {
   uint64_t seed            = 1;
   int      latency_min     = 20;
   int      latency_max     = 300;
+  int      colocated_latency = 0;  // co-located reads, cycles from AR; 0 for the above
   int      ready_percent   = 70;   // chance of each ready per cycle
   int      valid_percent   = 85;   // chance of R and B valid per cycle
   bool     reorder         = true; // out of order across IDs
@@ -123,6 +124,8 @@ class AxiMemory {
   const MemoryConfig &config() const { return config_; }
 
   AccessCheck             check;
+  // Every AR and AW handshake, with the whole burst
+  AccessCheck             check_handshake;
   std::vector<ErrorRange> error_ranges;
   // Response of a burst outside every error range, asked when AR or AW is
   // accepted: 0 for OKAY, 2 for SLVERR, 3 for DECERR
@@ -137,6 +140,9 @@ class AxiMemory {
   // bytes (read) or lands its data (write), instead of zero data and a
   // dropped write
   bool keep_error_data = false;
+  // A read burst answered with an error carries it on its first beat only,
+  // and its other beats are OKAY with the memory's bytes
+  bool error_first_beat = false;
 
   // Set from the cycle after a soft reset request: no new AR or AW
   bool forbid_new_requests = false;

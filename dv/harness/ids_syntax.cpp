@@ -511,6 +511,15 @@ std::string parse_slice_header(const NalUnit &nal, const ParameterSets &sets,
   }
   if (reader.overrun()) return "slice header truncated";
   header.header_bits = reader.bits_read();
+
+  // The rest of the header, for streams whose slice data is replaced
+  if (pps.entropy_coding_mode && header.slice_type != 2) reader.ue();
+  reader.se();
+  if (pps.deblocking_filter_control && reader.ue() != 1) {
+    reader.se();
+    reader.se();
+  }
+  header.data_bits = reader.overrun() ? 0 : reader.bits_read();
   return "";
 }
 

@@ -129,7 +129,7 @@ struct Pps {
 ScalingMatrix effective_scaling(const Sps &sps, const Pps &pps);
 
 // ----------------------------------------------------------------------------
-// Slice header, as far as dec_ref_pic_marking
+// Slice header
 // ----------------------------------------------------------------------------
 struct Mmco {
   int op                             = 0;
@@ -159,7 +159,8 @@ struct SliceHeader {
   bool              long_term_reference     = false;
   bool              adaptive_marking        = false;
   std::vector<Mmco> mmco;
-  size_t            header_bits = 0;  // RBSP bits up to dec_ref_pic_marking
+  size_t            header_bits = 0;  // RBSP bits up to the end of dec_ref_pic_marking
+  size_t            data_bits   = 0;  // RBSP bits up to slice_data, before CABAC alignment
 };
 
 struct ParameterSets {

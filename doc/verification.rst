@@ -47,8 +47,8 @@ The parts of the testbench are listed below.
    * - ``dv/harness/ids_host.cpp``
      - buffer allocation, memory images, queue, interrupt service
    * - ``dv/harness/ids_host_checks.cpp``
-     - address rules, status record, write coverage, frame comparison,
-       counters, measurements
+     - address rules, region ownership, error attribution, status record,
+       write coverage, frame comparison, counters, measurements
    * - ``dv/harness/ids_host_scenarios.cpp``
      - rejection, descriptor errors, hardware and soft reset runs
    * - ``dv/harness/ids_host_registers.cpp``
@@ -161,7 +161,8 @@ unwritten word fails.
    * - RESULT
      - DONE, or DONE, REJECTED and ERROR for a rejected picture
    * - ERR_FLAGS
-     - zero, or REJECT (and AXI after a read error) for a rejected picture
+     - AXI when the picture received an error response (below), otherwise
+       zero, or REJECT (and AXI after a read error) for a rejected picture
    * - REJECT_REASON
      - zero, or every failed check of the rejection case
    * - TAG
@@ -180,6 +181,24 @@ unwritten word fails.
      - not zero
    * - reserved words
      - zero
+
+RESULT has ERROR set exactly when the expected ERR_FLAGS is not zero.
+
+Every burst that the memory model answers with SLVERR or DECERR is given to
+the picture whose record must report it, by its ID class and the time of its
+handshake. A write on IDs 0x08 to 0x1F belongs to the oldest queued picture
+whose status record has no B response yet, because only that picture may
+write (Interface Specification, section 6.8). A read on IDs 0x04 to 0x3F
+belongs to the picture at QUEUE_HEAD in the cycle of its AR handshake, which
+is the picture in flight, because a picture is taken only after the previous
+one's PIC_DONE (section 6.4). A read on IDs 0x00 to 0x03 inside the POC cycle
+table of a queued picture belongs to that picture. The other set-up reads and
+the status record write are reported by no record (section 4.9). A picture
+given at least one error this way must show AXI, and every other picture must
+not, apart from the set-up read errors of a rejected picture. The same rule
+decides PIC_ERROR when QUEUE_HEAD passes the picture. A read issued after the
+picture's status record but before QUEUE_HEAD passes it still belongs to it,
+so an error there fails the test, because the record cannot report it.
 
 A damaged stream (``--allow-errors``) may set ERROR, ERR_FLAGS, SLICE_COUNT
 and CONCEALED. With ``--model-status`` they are compared with the reference
@@ -238,6 +257,11 @@ timing modes are listed below. All random choices come from the seed.
    * - ``--latency fixed``
      - latency 200 cycles, every ready high, no gap between beats, used for
        the cycle and bandwidth targets
+   * - ``--latency MIN-MAX``
+     - as random, with a latency of MIN to MAX cycles
+   * - ``--colocated-latency N``
+     - co-located reads (IDs 0x10 to 0x17) ready N cycles after their AR
+       handshake, every other burst as the mode above gives
    * - ``--in-order``
      - responses in issue order
    * - ``--stall MODE``
@@ -441,7 +465,9 @@ traffic are listed below.
        among the 24 x HEIGHT_MBS x ceil(WIDTH_MBS / 4) bursts a picture makes
    * - ``colocated-read``
      - one of the first eight co-located read bursts of the picture, by
-       number
+       number, or with ``--inject-count all`` every co-located read burst
+       that belongs to the picture by the rule of section 2.5. The row
+       fails if the picture issues none
    * - ``stream-read``
      - a drawn byte stream read burst of the picture, in the order of its
        AR. With the data kept the draw is made among the first
@@ -455,6 +481,23 @@ traffic are listed below.
    * - ``status-write``
      - the status record write of ``--inject-count`` pictures in a row from
        ``--inject-picture``
+
+With ``--inject-beats first`` a read burst answered with an error carries
+it on its first beat only, with zero data there, and its other beats are
+OKAY with the memory's bytes. The Interface Specification, section 10.1,
+counts one event per burst, so ERR_COUNT5 is expected as before.
+
+``--empty-slice-data N`` rewrites every slice NAL unit of picture N so that
+its RBSP ends right after the slice header: under CAVLC the
+rbsp_stop_one_bit follows the header's last bit, under CABAC the
+cabac_alignment_one_bits come first. The first macroblock then reads the stop
+bit, so by the Interface Specification, section 10.2, every slice is closed
+in its first macroblock with TRUNC and the whole picture is concealed. The
+record must show RESULT with ERROR, ERR_FLAGS of TRUNC alone (and AXI when
+the picture received an error response), CONCEALED equal to WIDTH_MBS x
+HEIGHT_MBS and SLICE_COUNT equal to the coded slices. ERR_COUNT0 counts at
+least once, every other stream class zero. The frame is not compared, and
+neither is a later picture that refers to it.
 
 The checks of an injected picture follow the Interface Specification,
 section 10.2. The picture completes with a status record, its interrupt
@@ -587,10 +630,54 @@ channel, ID and address. The checks are listed below.
        has its B response, QUEUE_HEAD passing a picture only after its
        status record's B response
      - sections 4.6 and 9
+   * - every AR and AW, with its whole burst, inside a region of a picture
+       queued at the handshake, of the kind its ID reaches (below)
+     - sections 6.8, 8.1 and 8.2, requirements invariant 3
 
 The picture whose writes are allowed is the oldest queued picture whose status
 record has not received its B response, because pictures are decoded one at a
 time in queue order.
+
+The ownership check takes the regions of the Interface Specification, section
+6.8, over every queued picture. A picture is queued from the cycle after the
+access phase of the QUEUE_TAIL write that adds it until QUEUE_HEAD passes it,
+two cycles after its status record's B handshake. The regions each ID class
+may reach are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - IDs
+     - Region of a queued picture
+   * - reads 0x00 to 0x03
+     - its ring entry (64 bytes at ring base + 64 x entry), bytes 0x000 to
+       0x11F of its parameter block, the POC cycle table entries below
+       POC_CYCLE_LEN widened to whole beats, its DPB table (1,088 bytes)
+   * - reads 0x04 to 0x07
+     - its byte stream, widened to whole 16-byte beats
+   * - reads 0x10 to 0x17
+     - the motion buffer of a reference slot of its DPB table
+   * - reads 0x18 to 0x1F, writes 0x18 to 0x1F
+     - its spill region, small build only
+   * - reads 0x20 to 0x3F
+     - the luma or chroma buffer of a reference slot of its DPB table
+   * - writes 0x00 to 0x03
+     - its status record
+   * - writes 0x08 to 0x0F
+     - the luma or chroma buffer of its current slot
+   * - writes 0x10 to 0x17
+     - the motion buffer of its current slot
+
+Reads on IDs 0x08 to 0x0F and writes on IDs 0x04 to 0x07 and 0x20 to 0x3F
+reach no region. A violation names the queued pictures and the picture whose
+region holds the burst, with the cycle in which QUEUE_HEAD passed it. The
+check runs in every row, with a loop over at most the queued pictures and
+their 17 slots per handshake.
+
+When AXI transactions are still outstanding after the last picture, the run
+fails and goes on until the port is idle, for at most the hang limit, so that
+the requests that follow the late responses still meet these checks.
 
 4. Resets
 =========
@@ -1077,6 +1164,20 @@ also runs every check of section 3.
        picture under temporal direct (large build) and spatial direct
        (small build, DECERR); the B picture itself is not compared, every
        reference read must still land in a reference buffer
+     - default
+     - R6, R3, Inv3
+   * - ``colocated-late-cabac-s1`` to ``-s4``, ``colocated-late-cavlc-s1``
+       to ``-s4``, each also with ``-small`` before the seed
+     - an I, P, B, IDR stream of 160x16 (10x1 macroblocks) in both entropy
+       modes (temporal direct under CABAC, spatial under CAVLC), two
+       descriptors queued, every burst answered after 4 to 40 cycles but
+       co-located reads after 6,000. The B picture's slice data is empty
+       (``--empty-slice-data``), so it is concealed whole, and every
+       co-located read of it gets SLVERR on its first beat. Its record must
+       show TRUNC and AXI, the IDR picture queued behind it, whose DPB table
+       holds no reference, must not show AXI, and no burst may reach a
+       region of the B picture after QUEUE_HEAD has passed it. Seeds 1 to 4
+       on both builds
      - default
      - R6, R3, Inv3
    * - ``stream-err-keep``, ``stream-err-keep-small``

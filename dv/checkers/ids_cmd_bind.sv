@@ -20,6 +20,7 @@ bind ids_cmd ids_cmd_chk u_cmd_chk (
     .start          (pic.start),
     .active         (pic.active),
     .slices_done    (pic.slices_done),
+    .col_rd_done    (pic.col_rd_done),
     .mbp_err        (pic.mbp_err),
     .params         (pic.params),
     .desc           (pic.desc),

@@ -22,6 +22,7 @@ module ids_cmd_chk
     input logic                               start,
     input logic                               active,
     input logic                               slices_done,
+    input logic                               col_rd_done,
     input err_vec_t                           mbp_err,
     input pic_params_t                        params,
     input desc_t                              desc,
@@ -130,6 +131,18 @@ module ids_cmd_chk
 
   a_close_after_slices :
   assert property (@(posedge clk) disable iff (!core_rst_n) $fell(active) |-> slices_taken);
+
+  // Nor before the co-located reads are answered, whose error responses
+  // belong to the picture.
+  logic col_reads_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !core_rst_n || start) col_reads_taken <= 1'b0;
+    else if (col_rd_done) col_reads_taken <= 1'b1;
+  end
+
+  a_close_after_col_reads :
+  assert property (@(posedge clk) disable iff (!core_rst_n) $fell(active) |-> col_reads_taken);
 
   a_mbp_report_in_picture :
   assert property (@(posedge clk) disable iff (!core_rst_n) mbp_err != '0 |-> active);

@@ -10,6 +10,7 @@ module ids_mbp_chk
     input logic                                                       clk,
     input logic                                                       rst_n,
     input logic                                                       pic_start,
+    input logic                                                       active,
     input logic                  [      MB_X_W:0]                     width_mbs,
     input logic                  [      MB_Y_W:0]                     height_mbs,
     input logic                                                       syn_valid,
@@ -31,6 +32,11 @@ module ids_mbp_chk
     input logic                                                       mci_valid,
     input logic                                                       mci_ready,
     input mv_part_t                                                   mci_part,
+    input logic                                                       colr_req_valid,
+    input logic                                                       colr_req_ready,
+    input logic                                                       colr_rsp_valid,
+    input logic                                                       colr_rsp_last,
+    input logic                                                       colr_done,
     input logic                  [$clog2(NREC):0]                     colr_count,
     input logic                  [      NREC-1:0][          1:0][3:0] colr_beats,
     input logic                                                       colr_need,
@@ -239,5 +245,41 @@ module ids_mbp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     colr_need && colr_need_pair |-> !(colr_st_valid == 2'b11 && colr_st_addr[0] == colr_st_addr[1] &&
       colr_st_slot[0] == colr_st_slot[1]));
+
+  // ==========================================================================
+  // Co-located reads of a picture
+  // ==========================================================================
+  // The reads of a picture run from its start to its done event. Every one
+  // is answered in full by then, so none reaches the next picture.
+  localparam int unsigned COLR_OPEN_W = $clog2(2 * NREC + 1);
+
+  logic                   colr_open;
+  logic [COLR_OPEN_W-1:0] colr_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      colr_open        <= 1'b0;
+      colr_outstanding <= '0;
+    end else begin
+      if (pic_start) colr_open <= 1'b1;
+      else if (colr_done) colr_open <= 1'b0;
+      colr_outstanding <= colr_outstanding + COLR_OPEN_W'(colr_req_valid && colr_req_ready) -
+          COLR_OPEN_W'(colr_rsp_valid && colr_rsp_last);
+    end
+  end
+
+  a_colr_req_in_picture :
+  assert property (@(posedge clk) disable iff (!rst_n) colr_req_valid |-> active && colr_open);
+
+  a_colr_rsp_in_picture :
+  assert property (@(posedge clk) disable iff (!rst_n) colr_rsp_valid |-> colr_open);
+
+  a_colr_done_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    colr_done |-> colr_open && (colr_outstanding == '0) && !colr_req_valid);
+
+  a_colr_start_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pic_start |-> (colr_outstanding == '0) && !colr_req_valid);
 
 endmodule

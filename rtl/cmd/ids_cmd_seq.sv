@@ -113,6 +113,7 @@ module ids_cmd_seq
   exec_state_e                     state;
   logic                            fe_seen;
   logic                            col_seen;
+  logic                            col_rd_seen;
   logic                            wb_seen;
   logic                            slices_seen;
   logic                            rejected;
@@ -146,8 +147,10 @@ module ids_cmd_seq
   assign abandon = soft_reset_active;
   assign fetch_take = (state == E_IDLE) && fetch_ready && !abandon;
   // The picture closes only once ids_mbp has taken its end, because a slice
-  // dropped after the last macroblock is reported after col_done.
-  assign all_done = fe_seen && col_seen && wb_seen && slices_seen;
+  // dropped after the last macroblock is reported after col_done, and once
+  // its co-located reads are answered, because their error responses count
+  // in this picture.
+  assign all_done = fe_seen && col_seen && col_rd_seen && wb_seen && slices_seen;
   assign unit_err   = pic.bsr_err | pic.ent_err | pic.mbp_err | pic.itq_err | pic.ref_err |
       pic.axi_err;
 
@@ -156,6 +159,7 @@ module ids_cmd_seq
       state       <= E_IDLE;
       fe_seen     <= 1'b0;
       col_seen    <= 1'b0;
+      col_rd_seen <= 1'b0;
       wb_seen     <= 1'b0;
       slices_seen <= 1'b0;
       rejected    <= 1'b0;
@@ -175,6 +179,7 @@ module ids_cmd_seq
       if (pic.active) err_flags <= err_flags | unit_err;
       if (pic.fe_done) fe_seen <= 1'b1;
       if (pic.col_done) col_seen <= 1'b1;
+      if (pic.col_rd_done) col_rd_seen <= 1'b1;
       if (pic.wb_done) wb_seen <= 1'b1;
       if (pic.slices_done) slices_seen <= 1'b1;
 
@@ -186,6 +191,7 @@ module ids_cmd_seq
             cycles      <= '0;
             fe_seen     <= 1'b0;
             col_seen    <= 1'b0;
+            col_rd_seen <= 1'b0;
             wb_seen     <= 1'b0;
             slices_seen <= 1'b0;
             err_flags   <= '0;

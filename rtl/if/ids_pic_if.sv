@@ -20,6 +20,7 @@ interface ids_pic_if;
   // ==========================================================================
   logic fe_done;  // ids_bsr: every NAL unit consumed
   logic col_done;  // ids_mbp: co-located writes responded
+  logic col_rd_done;  // ids_mbp: co-located reads responded
   logic wb_done;  // ids_axi: pixel writes responded
   logic slices_done;  // ids_mbp: picture end taken, after every slice report
 
@@ -65,6 +66,7 @@ interface ids_pic_if;
       output quiesce,
       input fe_done,
       input col_done,
+      input col_rd_done,
       input wb_done,
       input slices_done,
       input poc_top,
@@ -118,6 +120,7 @@ interface ids_pic_if;
       input desc,
       input dpb,
       output col_done,
+      output col_rd_done,
       output slices_done,
       output mbp_err,
       output concealed_mbs

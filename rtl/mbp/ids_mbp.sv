@@ -222,6 +222,7 @@ module ids_mbp
       .clk       (clk),
       .rst_n     (rst_n),
       .pic_start (pic.start),
+      .pic_end   (pic.slices_done),
       .pic_mbs   (pic_mbs),
       .dpb       (pic.dpb),
       .hint_valid(hint_valid),
@@ -233,6 +234,7 @@ module ids_mbp
       .rec_valid (col_valid),
       .rec       (col_rec),
       .rd        (col_rd),
+      .done      (pic.col_rd_done),
       .axi_err   (colr_err)
   );
 

@@ -11,6 +11,7 @@ module ids_mbp_colr
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            pic_start,
+    input  logic                            pic_end,
     input  logic            [  MB_ADDR_W:0] pic_mbs,
     input  dpb_slot_t       [NUM_SLOTS-1:0] dpb,
     input  logic                            hint_valid,
@@ -25,6 +26,7 @@ module ids_mbp_colr
     output logic                            rec_valid,
     output col_rec_t        [          1:0] rec,
            ids_rd_if.client                 rd,
+    output logic                            done,
     output logic                            axi_err
 );
 
@@ -91,6 +93,9 @@ module ids_mbp_colr
   logic     [    IDX_W-1:0]                     issue_idx;
   logic                                         issue_pending;
   logic                                         issue_second;
+  logic                                         closing;
+  logic                                         stop;
+  logic                                         settled;
 
   assign base_addr = dpb[s_slot].motion_base;
   assign split     = base_addr[6];
@@ -164,7 +169,7 @@ module ids_mbp_colr
   // Issue side
   // ==========================================================================
   assign alloc = active && (count < (IDX_W + 1)'(NREC)) && (s_next < pic_mbs) && !restart &&
-      !issue_pending;
+      !issue_pending && !stop;
 
   // One request per record, or two halves when the record straddles a
   // 128-byte boundary. Tags carry the ring index and the half.
@@ -173,6 +178,22 @@ module ids_mbp_colr
   assign rd.req_tag = 5'({issue_idx, issue_second});
   assign rd.req_addr  = base_addr + (ADDR_W'(ent_addr[issue_idx]) << 7) +
       (issue_second ? ADDR_W'(64) : ADDR_W'(0));
+
+  // ==========================================================================
+  // Picture end
+  // ==========================================================================
+  // The engine needs no record after the picture end, so the stream stops
+  // there. The done event waits for the request in issue and for the last
+  // beat of every issued record, because the next picture must not see a
+  // request or a response of this one.
+  assign stop = pic_end || closing;
+
+  always_comb begin
+    settled = !issue_pending;
+    for (int i = 0; i < NREC; i++) begin
+      if (ent_busy[i] && (ent_beats[i][0] + ent_beats[i][1] != 4'd8)) settled = 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Record RAM
@@ -241,9 +262,14 @@ module ids_mbp_colr
       issue_idx     <= '0;
       issue_pending <= 1'b0;
       issue_second  <= 1'b0;
+      closing       <= 1'b0;
+      done          <= 1'b0;
       axi_err       <= 1'b0;
     end else begin
       axi_err <= rd.rsp_valid && rd.rsp_err;
+      done    <= stop && settled;
+      if (pic_start || (stop && settled)) closing <= 1'b0;
+      else if (pic_end) closing <= 1'b1;
       if (need) begin
         last_addr  <= need_addr;
         last_pair  <= need_pair;
@@ -258,6 +284,8 @@ module ids_mbp_colr
         last_pair <= 1'b0;
         last_valid <= 1'b0;
         ent_stale <= ent_busy;
+      end else if (stop) begin
+        active <= 1'b0;
       end else if (restart) begin
         active    <= 1'b1;
         s_slot    <= need_slot;

@@ -62,6 +62,7 @@ module ids_cmd_tb
     // Unit reports
     input logic                 fe_done,
     input logic                 col_done,
+    input logic                 col_rd_done,
     input logic                 wb_done,
     input logic                 slices_done,
     input logic                 idle,
@@ -96,6 +97,7 @@ module ids_cmd_tb
   assign dpb_bits          = pic.dpb;
   assign pic.fe_done       = fe_done;
   assign pic.col_done      = col_done;
+  assign pic.col_rd_done   = col_rd_done;
   assign pic.wb_done       = wb_done;
   assign pic.slices_done   = slices_done;
   assign pic.idle          = idle;

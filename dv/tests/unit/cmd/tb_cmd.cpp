@@ -129,6 +129,7 @@ const Layout slot_layout{{"valid", 1},    {"long_term", 1},  {"ref_top", 1},
 constexpr int NUM_SLOTS = 17;
 constexpr int NUM_ERR = 10;
 constexpr int UNIT_MBP = 2;
+constexpr int UNIT_AXI = 5;
 constexpr int ERR_SLICE_DROP = 8;
 constexpr int ERR_AXI = 5;
 constexpr int ERR_REJECT = 6;
@@ -413,13 +414,25 @@ struct LateDrops {
   uint32_t slices = 0;
 };
 
+// Co-located reads still out at the picture end. Their completion follows
+// the picture end of ids_mbp after `wait` cycles, and an AXI error of
+// ids_axi comes `err_lead` cycles before it, as an error burst's last beat
+// does.
+struct LateReads {
+  int wait = 0;
+  int err_lead = -1;
+};
+
 struct Units {
   Rng rng{0x53};
   // Drawn apart, so the other reports do not depend on the picture end
   Rng end_rng{0x54};
+  Rng read_rng{0x55};
   bool active = false;
-  uint64_t fe_at = 0, col_at = 0, wb_at = 0, slices_at = 0;
+  uint64_t fe_at = 0, col_at = 0, wb_at = 0, slices_at = 0, reads_at = 0;
   bool fe_sent = false, col_sent = false, wb_sent = false, slices_sent = false;
+  bool reads_sent = false;
+  LateReads late_reads;
   Status status;
   uint32_t err_flags = 0;
   uint64_t err_counts[NUM_ERR] = {};
@@ -441,6 +454,8 @@ struct Units {
     // after the co-located and write-back completions
     slices_at = fe_at + 1 + end_rng.below(120);
     fe_sent = col_sent = wb_sent = slices_sent = false;
+    reads_sent = false;
+    reads_at = 0;
     others_at = 0;
     late_sent = 0;
     err_flags = 0;
@@ -463,7 +478,7 @@ struct Units {
   }
 
   void drive(Vids_cmd_tb* t) {
-    t->fe_done = t->col_done = t->wb_done = t->slices_done = 0;
+    t->fe_done = t->col_done = t->col_rd_done = t->wb_done = t->slices_done = 0;
     t->unit_err = 0;
     if (!active) return;
     if (!fe_sent && now >= fe_at) {
@@ -533,8 +548,28 @@ struct Units {
         slices_sent = true;
       }
     }
-    if (others && slices_sent) active = false;
+    // ids_mbp completes its co-located reads after its picture end, at
+    // times thousands of cycles later
+    if (slices_sent && !reads_at) {
+      uint32_t wait = late_reads.wait ? late_reads.wait
+                      : read_rng.chance(10) ? 1000 + read_rng.below(3000)
+                                            : 1 + read_rng.below(40);
+      reads_at = now + wait;
+    }
+    if (reads_at && !reads_sent && late_reads.err_lead >= 0 &&
+        now + late_reads.err_lead == reads_at) {
+      t->unit_err |= 1ULL << (UNIT_AXI * NUM_ERR + ERR_AXI);
+      err_flags |= 1u << ERR_AXI;
+      err_counts[ERR_AXI]++;
+    }
+    if (reads_at && !reads_sent && now >= reads_at) {
+      t->col_rd_done = 1;
+      reads_sent = true;
+    }
+    if (others && slices_sent && reads_sent) active = false;
   }
+
+  bool reads_open() const { return active && !reads_sent; }
 };
 
 // Compare the picture context against the set-up at start
@@ -645,6 +680,9 @@ struct Bench {
   uint64_t err_counts[NUM_ERR] = {};
   // Unit reports from the old state, driven while only the core is in reset
   uint64_t stale_err = 0;
+  // Cycles with the status record requested before the co-located reads
+  // were done
+  long early_records = 0;
 
   explicit Bench(bool s) : small(s) {}
 
@@ -661,7 +699,7 @@ struct Bench {
       top->wr_req_ready = 0;
       top->wr_dat_ready = 0;
       top->wr_rsp_valid = 0;
-      top->fe_done = top->col_done = top->wb_done = top->slices_done = 0;
+      top->fe_done = top->col_done = top->col_rd_done = top->wb_done = top->slices_done = 0;
       top->unit_err = (rst_n && !core) ? stale_err : 0;
     }
     rd.stop = wr.stop = top->quiesce;
@@ -672,6 +710,7 @@ struct Bench {
     top->eval();
 
     if (rst_n && core) {
+      if (top->wr_req_valid && units.reads_open()) early_records++;
       rd.sample(top.get());
       wr.sample(top.get());
       if (top->start) {
@@ -936,6 +975,8 @@ int main(int argc, char** argv) {
     if (!rejected) mbs_expected += s.width * s.height;
     if (rejected) rejects++;
     pics_done++;
+    // A record written while the units still report leaves them no entry
+    if (b.current == &queued.front()) b.current = nullptr;
     queued.pop_front();
   };
 
@@ -1164,6 +1205,35 @@ int main(int argc, char** argv) {
   }
 
   // ==========================================================================
+  // Co-located reads answered after the picture end
+  // ==========================================================================
+  // ids_mbp completes its co-located reads up to 6,000 cycles after its
+  // picture end, and the error of a failed read comes with or just before
+  // that completion. The status record waits for it and shows the error.
+  {
+    const LateReads lates[] = {{1, -1}, {1, 0}, {3, 2}, {40, 1}, {2500, 0}, {6000, 2}, {6000, 30}};
+    b.units.emit_errors = false;
+    for (const LateReads& late : lates) {
+      Setup s = make_setup(rng, small, area, tag++);
+      area += 0x1000'0000ULL;
+      b.units.late_reads = late;
+      long early_before = b.early_records;
+      queue_one(s);
+      b.wr32(REG_TAIL, tail);
+      finish_one();
+      uint32_t flags = static_cast<uint32_t>(b.mem.word(s.status_addr + 0x04, 4));
+      uint32_t want = late.err_lead >= 0 ? (1u << ERR_AXI) : 0;
+      CHECK(flags == want, "ERR_FLAGS 0x%x with the reads done %d cycles after the picture end, "
+            "expected 0x%x", flags, late.wait, want);
+      CHECK(b.early_records == early_before,
+            "status record requested before the co-located reads were done, %d cycles after the "
+            "picture end", late.wait);
+    }
+    b.units.late_reads = LateReads();
+    b.units.emit_errors = true;
+  }
+
+  // ==========================================================================
   // Counters
   // ==========================================================================
   CHECK(b.rd32(REG_PICS) == static_cast<uint32_t>(pics_done), "PIC_COUNT %u, expected %d",
@@ -1386,6 +1456,8 @@ int main(int argc, char** argv) {
     CHECK(b.rd32(REG_STATUS) == 0x8, "STATUS after a one-edge reset at offset %d", offset);
   }
 
+  CHECK(b.early_records == 0, "status record requested in %ld cycles before the co-located reads "
+        "were done", b.early_records);
   std::printf("%s build: %llu cycles, %d pictures started, %d rejected, %d status records\n",
               small ? "small" : "large", (unsigned long long)now, b.starts_seen, rejects,
               b.wr.records);

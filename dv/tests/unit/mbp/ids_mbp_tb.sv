@@ -29,6 +29,8 @@ module ids_mbp_tb
     input  logic        [NUM_SLOTS-1:0][ POC_W-1:0] dpb_poc_bottom,
     input  logic        [NUM_SLOTS-1:0][ADDR_W-1:0] dpb_motion_base,
     output logic                                    col_done,
+    output logic                                    col_rd_done,
+    output logic                                    slices_done,
     output err_vec_t                                mbp_err,
     output logic        [  MB_ADDR_W:0]             concealed_mbs,
 
@@ -169,6 +171,8 @@ module ids_mbp_tb
   end
 
   assign col_done      = pic.col_done;
+  assign col_rd_done   = pic.col_rd_done;
+  assign slices_done   = pic.slices_done;
   assign mbp_err       = pic.mbp_err;
   assign concealed_mbs = pic.concealed_mbs;
 

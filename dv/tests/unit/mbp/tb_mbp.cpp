@@ -641,6 +641,7 @@ struct ReadBurst {
   int beats;
   int sent = 0;
   uint64_t ready_at;
+  bool err = false;
 };
 
 struct WriteBurst {
@@ -677,6 +678,19 @@ class Bench {
   long col_pictures = 0;
   long col_reads = 0;
   long col_rereads = 0;
+  // Co-located reads at the picture end. +read_latency= answers every read
+  // that many cycles after its request, +read_err= gives that percentage of
+  // bursts an error response on the first beat, +axi_ids holds a request
+  // while a burst of the same AXI ID is open, as ids_axi does, and
+  // +read_open= caps the bursts open.
+  int read_latency = 0;
+  int read_err_percent = 0;
+  bool axi_ids = false;
+  int read_open_max = 0;
+  long end_waiting = 0;
+  long end_open = 0;
+  long err_bursts = 0;
+  uint64_t end_wait_max = 0;
 
   void fail(const char *what, int pic, int mb, long exp, long got) {
     if (errors < 40)
@@ -710,6 +724,18 @@ class Bench {
            col_pictures, col_reads, col_rereads, col_ahead_cycles);
     if (mb_interval > 0 && (col_pictures == 0 || col_ahead_cycles == 0)) {
       printf("spaced run without the next co-located record staged behind the one in use\n");
+      errors++;
+    }
+  }
+  // A run aimed at reads left at the picture end has tested nothing if no
+  // picture ended with a request waiting, with bursts open and with an
+  // error burst among them.
+  void end_summary(bool aimed) {
+    printf("co-located reads at the picture end: %ld pictures with a request waiting, %ld with bursts "
+           "open, %ld error bursts, longest wait for the done event %llu cycles\n",
+           end_waiting, end_open, err_bursts, (unsigned long long)end_wait_max);
+    if (aimed && (end_waiting == 0 || end_open == 0 || err_bursts == 0)) {
+      printf("run without a picture end that leaves co-located reads behind\n");
       errors++;
     }
   }
@@ -768,6 +794,11 @@ class Bench {
 #endif
   void memory_side();
   void set_dpb(const PicCfg &cfg);
+  int open_reads() const {
+    int n = 0;
+    for (const ReadBurst &r : reads_) n += r.sent < r.beats;
+    return n;
+  }
 };
 
 void Bench::set_dpb(const PicCfg &cfg) {
@@ -801,6 +832,11 @@ void Bench::set_dpb(const PicCfg &cfg) {
 void Bench::memory_side() {
   // Read requests
   top_->rd_req_ready = chance(ready_percent_);
+  if (axi_ids) {
+    for (const ReadBurst &r : reads_)
+      if (r.sent < r.beats && (r.tag & 7) == (top_->rd_req_tag & 7)) top_->rd_req_ready = 0;
+  }
+  if (read_open_max && open_reads() >= read_open_max) top_->rd_req_ready = 0;
   top_->rd_rsp_valid = 0;
   std::vector<size_t> ready_bursts;
   for (size_t i = 0; i < reads_.size(); i++)
@@ -815,7 +851,7 @@ void Bench::memory_side() {
     to_port(top_->rd_rsp_data, data);
     top_->rd_rsp_valid = 1;
     top_->rd_rsp_tag = r.tag;
-    top_->rd_rsp_err = 0;
+    top_->rd_rsp_err = r.err && r.sent == 0;
     r.sent++;
     top_->rd_rsp_last = r.sent == r.beats;
   }
@@ -882,6 +918,23 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
   if (plan.stray_valid) evs.push_back({6, -1, -1, 0, -1});
   evs.push_back({5, -1, -1, 0, -1});
 
+  // Nothing of an earlier picture's reads may be open at its start
+  int open_before = open_reads();
+  if (open_before) fail("read bursts of an earlier picture open at the picture start", pic, -1, 0, open_before);
+
+  // Co-located reads go only to the motion buffer of a B slice's
+  // RefPicList1[0], inside the picture
+  std::set<int> read_slots;
+  for (const SlicePlan &sp : plan.slices)
+    if (sp.hdr.slice_type == kSliceB && sp.hdr.col_valid) read_slots.insert(sp.hdr.col_slot);
+  auto read_in_picture = [&](uint64_t addr) {
+    for (int slot : read_slots) {
+      uint64_t base = cfg.dpb[slot].motion_base;
+      if (addr >= base && addr < base + 128ull * pic_mbs) return true;
+    }
+    return false;
+  };
+
   // Pulse the picture start
   top_->pic_start = 1;
   tick();
@@ -909,6 +962,11 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
   uint64_t next_mb_cycle = 0;
   long col_reads_pic = 0;
   long col_rereads_pic = 0;
+  bool slices_done = false;
+  uint64_t slices_done_cycle = 0;
+  int read_done_events = 0;
+  bool read_outside = false;
+  bool read_after_done = false;
 
   while (true) {
     // ------------------------------------------------------------ inputs
@@ -1092,13 +1150,39 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     }
     if (top_->mbp_err & (1u << 8)) drop_pulses++;
 
+    // Picture end and the co-located read completion
+    if (top_->slices_done) {
+      slices_done = true;
+      slices_done_cycle = cycle_;
+      end_waiting += top_->rd_req_valid;
+      end_open += open_reads() > 0;
+    }
+    if (top_->col_rd_done) {
+      read_done_events++;
+      if (!slices_done) fail("co-located reads done before the picture end", pic, -1, 0, 0);
+      if (top_->rd_req_valid) fail("co-located reads done with a request waiting", pic, -1, 0, 1);
+      if (open_reads()) fail("co-located reads done with bursts open", pic, -1, 0, open_reads());
+      if (slices_done) end_wait_max = std::max(end_wait_max, cycle_ - slices_done_cycle);
+    }
+    if (top_->rd_req_valid && read_done_events && !read_after_done) {
+      fail("co-located read raised after the done event", pic, -1, 0, (long)top_->rd_req_addr);
+      read_after_done = true;
+    }
+    if (top_->rd_req_valid && !read_in_picture(top_->rd_req_addr) && !read_outside) {
+      fail("co-located read outside the picture's co-located records", pic, -1, 0, (long)top_->rd_req_addr);
+      read_outside = true;
+    }
+
     // Memory port handshakes
     if (top_->rd_req_valid && top_->rd_req_ready) {
       ReadBurst r;
       r.tag = top_->rd_req_tag;
       r.addr = top_->rd_req_addr;
       r.beats = top_->rd_req_len + 1;
-      r.ready_at = cycle_ + (latency_ ? latency_ : rnd(5, 60));
+      r.ready_at = cycle_ + (read_latency ? read_latency : latency_ ? latency_ : rnd(5, 60));
+      r.err = read_err_percent && chance(read_err_percent);
+      err_bursts += r.err;
+      progress = true;
       // A record is one request, or two with the second half tagged odd
       if (!(r.tag & 1)) {
         col_reads_pic++;
@@ -1109,6 +1193,7 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
       reads_.push_back(r);
     }
     if (top_->rd_rsp_valid) {
+      progress = true;
       for (size_t i = 0; i < reads_.size(); i++)
         if (reads_[i].sent == reads_[i].beats) {
           reads_.erase(reads_.begin() + i);
@@ -1171,12 +1256,15 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
     size_t expect_parts = 0;
     if (ev >= evs.size())
       expect_parts = expected_parts_all(model.outputs()).size() + std::max<size_t>(plan.slices.size(), 1);
-    if (ev >= evs.size() && col_done && (int)itq.size() == pic_mbs && (int)ipr.size() == pic_mbs &&
-        (int)dbf.size() == pic_mbs && refp.size() == expect_parts && mcip.size() == expect_parts)
+    // The next picture starts only once every completion is in, as in ids_cmd
+    if (ev >= evs.size() && col_done && read_done_events && (int)itq.size() == pic_mbs &&
+        (int)ipr.size() == pic_mbs && (int)dbf.size() == pic_mbs && refp.size() == expect_parts &&
+        mcip.size() == expect_parts)
       break;
     if (idle > 20000) {
-      fprintf(stderr, "pic %d: no progress (event %zu of %zu, itq %zu dbf %zu parts %zu col_done %d)\n",
-              pic, ev, evs.size(), itq.size(), dbf.size(), refp.size(), col_done);
+      fprintf(stderr,
+              "pic %d: no progress (event %zu of %zu, itq %zu dbf %zu parts %zu col_done %d reads done %d)\n",
+              pic, ev, evs.size(), itq.size(), dbf.size(), refp.size(), col_done, read_done_events);
       errors++;
       return false;
     }
@@ -1192,7 +1280,15 @@ bool Bench::run_picture(const PicPlan &plan, int pic, int reset_after) {
   top_->nb_req_valid = 0;
   top_->tab_valid = 0;
   top_->hdr_valid = 0;
-  for (int i = 0; i < 20; i++) tick();
+  for (int i = 0; i < 20; i++) {
+    tick();
+    if (top_->rd_req_valid && !read_after_done) {
+      fail("co-located read raised after the done event", pic, -1, 0, (long)top_->rd_req_addr);
+      read_after_done = true;
+    }
+    if (top_->col_rd_done) read_done_events++;
+  }
+  expect("co-located read done events", pic, -1, 1, read_done_events);
 
   // ------------------------------------------------------------ checks
   const std::vector<MbOut> &exp = model.outputs();
@@ -1349,7 +1445,7 @@ struct SlotInfo {
 constexpr uint64_t kMotionSpan = 128ull * 65536;
 
 PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], int cur_slot,
-                  bool allow_b, int mbaff) {
+                  bool allow_b, int mbaff, int force_type = -1) {
   PicPlan plan;
   PicCfg &cfg = plan.cfg;
   cfg.mbaff = mbaff;
@@ -1383,8 +1479,10 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
   }
   int32_t cur_poc = 2 * index + 20 + rnd(-3, 3);
   int32_t bottom_delta = rnd(-1, 2);
-  plan.type = (allow_b && !motion_refs.empty() && chance(60)) ? kSliceB
-                                                                        : (chance(15) ? kSliceI : kSliceP);
+  if (force_type >= 0) plan.type = force_type;
+  else
+    plan.type = (allow_b && !motion_refs.empty() && chance(60)) ? kSliceB
+                                                                : (chance(15) ? kSliceI : kSliceP);
 
   int pic_mbs = width * height;
   int unit = mbaff ? 2 : 1;
@@ -1494,6 +1592,37 @@ PicPlan make_plan(int index, int width, int height, SlotInfo slots[kNumSlots], i
   }
   if (plan.stray_valid) plan.stray = make_mb(pic_mbs, plan.slices.back().hdr.slice_type, 1, 1, true);
   (void)cur_poc;
+  return plan;
+}
+
+// A B picture of one B slice from the first macroblock whose slice data
+// ends after at most three macroblocks, so the rest is concealed while the
+// prefetch of its co-located records is still out.
+PicPlan make_truncated_b(int index, int width, int height, SlotInfo slots[kNumSlots], int cur_slot) {
+  PicPlan plan = make_plan(index, width, height, slots, cur_slot, true, 0, kSliceB);
+  std::vector<int> motion_refs;
+  for (int i = 0; i < 8; i++)
+    if (i != cur_slot && slots[i].has_motion) motion_refs.push_back(i);
+  SlicePlan sp;
+  sp.hdr = plan.slices[0].hdr;
+  SliceHdr &h = sp.hdr;
+  h.slice_num = 0;
+  h.bank = 0;
+  h.first_mb = 0;
+  h.slice_type = kSliceB;
+  h.list_slot[1][0] = motion_refs[rnd(0, (int)motion_refs.size() - 1)];
+  h.col_slot = h.list_slot[1][0];
+  h.col_valid = 1;
+  int pic_mbs = width * height;
+  int keep = rnd(0, std::min(3, pic_mbs - 1));
+  for (int k = 0; k < keep; k++)
+    sp.mbs.push_back(make_mb(k, kSliceB, h.num_ref_idx_l0_minus1 + 1, h.num_ref_idx_l1_minus1 + 1,
+                             plan.cfg.direct_8x8_inference));
+  sp.end_err = 1;
+  plan.slices.assign(1, sp);
+  plan.stray_valid = 0;
+  plan.gap_units = 0;
+  plan.tail_units = 0;
   return plan;
 }
 
@@ -1849,11 +1978,18 @@ int main(int argc, char **argv) {
     if (!strncmp(argv[i], "+height=", 8)) fixed_height = atoi(argv[i] + 8);
     if (!strcmp(argv[i], "+damage")) damage = {50, 30, 50, 30, 50};
   }
+  // +col_end runs P, truncated B and I pictures in turn
+  bool col_end = false;
   rng.seed(seed);
   Bench bench(false);
   for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+perf", 5)) bench.set_perf(100, 200);
     if (!strncmp(argv[i], "+mb_interval=", 13)) bench.mb_interval = atoi(argv[i] + 13);
+    if (!strncmp(argv[i], "+read_latency=", 14)) bench.read_latency = atoi(argv[i] + 14);
+    if (!strncmp(argv[i], "+read_err=", 10)) bench.read_err_percent = atoi(argv[i] + 10);
+    if (!strncmp(argv[i], "+read_open=", 11)) bench.read_open_max = atoi(argv[i] + 11);
+    if (!strcmp(argv[i], "+axi_ids")) bench.axi_ids = true;
+    if (!strcmp(argv[i], "+col_end")) col_end = true;
     // Dropped slices followed by a slice without a gap give two bank
     // releases with no macroblock between them.
     if (!strcmp(argv[i], "+hold_out")) {
@@ -1899,7 +2035,12 @@ int main(int argc, char **argv) {
       for (int i = 0; i < kNumSlots; i++) slots[i].has_motion = 0;
     }
     int cur = p % 8;
-    PicPlan plan = make_plan(p, width, height, slots, cur, p > 0, mbaff);
+    PicPlan plan;
+    bool motion = false;
+    for (int i = 0; i < 8; i++) motion |= i != cur && slots[i].has_motion;
+    if (col_end && p % 3 == 1 && motion) plan = make_truncated_b(p, width, height, slots, cur);
+    else if (col_end) plan = make_plan(p, width, height, slots, cur, false, 0, p % 3 ? kSliceI : kSliceP);
+    else plan = make_plan(p, width, height, slots, cur, p > 0, mbaff);
     int reset_after = chance(reset_percent) ? rnd(5, 40 * width * height) : 0;
     bool ok = bench.run_picture(plan, p, reset_after);
     if (bench.was_reset) {
@@ -1950,6 +2091,7 @@ int main(int argc, char **argv) {
       printf("%c pictures: %ld macroblocks, %.1f cycles per macroblock\n", "PBI"[t], bench.perf_mbs[t],
              (double)bench.perf_cycles[t] / bench.perf_mbs[t]);
   bench.col_summary();
+  bench.end_summary(col_end);
   printf("checks %d, errors %d, resets %d\n", bench.checks, bench.errors, resets);
   printf("%d passed, %d failed\n", passed, pictures - passed - resets);
   return bench.errors ? 1 : 0;

@@ -32,7 +32,10 @@ $(MBP_BUILD)/%/Vids_mbp_tb: $(MBP_SRC) $(MBP_CPP) $(MBP_DIR)/mbp_model.h
 # pictures of 256 macroblock rows, whose picture end must pass before the
 # next picture starts, and one spaces macroblock records as slow entropy
 # decoding does, with reads answered after 200 cycles, so that the next
-# co-located record waits staged behind the one in use.
+# co-located record waits staged behind the one in use. A third run ends B
+# pictures while their co-located reads are still out, answered 6,000
+# cycles late, half of them with an error, with requests held as ids_axi
+# holds a reused AXI ID (and, in the small build, at three bursts open).
 test-mbp: test-mbp-large test-mbp-small
 
 test-mbp-large: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL)
@@ -43,6 +46,8 @@ test-mbp-large: $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL)
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=13 +pictures=48 +max_width=24 +mbaff=30 +damage +hold_out
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=14 +pictures=12 +max_width=2 +height=256 +mbaff=50
 	$(MBP_BUILD)/large/Vids_mbp_tb +seed=15 +pictures=24 +min_width=8 +max_width=24 +perf +mb_interval=60
+	$(MBP_BUILD)/large/Vids_mbp_tb +seed=21 +pictures=30 +min_width=8 +max_width=16 +col_end \
+	  +read_latency=6000 +read_err=50 +axi_ids
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/large/Vids_mbp_tb $(MBP_MODEL) $(MBP_BUILD)/trace_large all
 
 test-mbp-small: $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL)
@@ -53,6 +58,8 @@ test-mbp-small: $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL)
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=12 +pictures=32 +min_width=17 +max_width=24 +mbaff=30 +damage +hold_out
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=16 +pictures=12 +max_width=2 +height=256 +mbaff=50
 	$(MBP_BUILD)/small/Vids_mbp_tb +seed=17 +pictures=24 +min_width=8 +max_width=24 +perf +mb_interval=120
+	$(MBP_BUILD)/small/Vids_mbp_tb +seed=22 +pictures=30 +min_width=8 +max_width=16 +col_end \
+	  +read_latency=6000 +read_err=50 +axi_ids +read_open=3
 	bash $(MBP_DIR)/trace_test.sh $(MBP_BUILD)/small/Vids_mbp_tb $(MBP_MODEL) $(MBP_BUILD)/trace_small narrow
 
 TEST_TARGETS += test-mbp

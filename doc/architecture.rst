@@ -331,9 +331,12 @@ marker and no release. The done state is also the state after reset.
 The edge that makes the last marker is also the picture's slices-done event on
 the picture interface. Every SLICE_DROP and MB_COUNT report of the picture
 comes before it, including those of slices dropped after the last macroblock,
-which can follow the co-located completion. ``ids_cmd`` closes the picture only
-after the front-end, co-located, slices-done and write-back completions, so its
-status record holds every report.
+which can follow the co-located write completion. ``ids_cmd`` closes the picture
+only after the front-end, co-located write, co-located read, slices-done and
+write-back completions, so its status record holds every report. The co-located
+read completion follows the slices-done event once the prefetch request in issue
+has gone out and every prefetched record has all its beats, because the prefetch
+runs ahead of the engine and stops only at the picture end.
 
 Copies stop once the put queue has room. The write-back completion waits for
 the spill engine to be idle, which it is only with every put queue empty, so

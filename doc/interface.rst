@@ -398,14 +398,17 @@ the block reads the descriptor at the head (one 64-byte burst), then the paramet
 block and the DPB table it points to. It checks them (section 5.2), hands the
 picture to the decoding units and decodes every NAL unit of the byte stream. When
 every NAL unit has been read, every macroblock has been decoded or concealed,
-every slice of the picture has been taken or dropped, and every frame pixel write
-and every co-located motion write of the picture has received its B response, the
+every slice of the picture has been taken or dropped, every co-located motion
+read of the picture has received its last R beat, and every frame pixel write and
+every co-located motion write of the picture has received its B response, the
 block writes the status record. The record therefore holds every class and every
-dropped slice of the picture, also of slices that follow its last macroblock. When the status
-record write has received its B response, QUEUE_HEAD advances and
-IRQ_STATUS.PIC_DONE is set (and PIC_ERROR when the record shows a rejection or
-an error) in one cycle, two cycles after the B handshake. ``irq``, PIC_COUNT and
-MB_COUNT follow one cycle later (section 4.6).
+dropped slice of the picture, also of slices that follow its last macroblock, and
+the AXI errors of its co-located motion reads. No co-located motion read of a
+picture is issued after its status record. When the status record write has
+received its B response, QUEUE_HEAD advances and IRQ_STATUS.PIC_DONE is set
+(and PIC_ERROR when the record shows a rejection or an error) in one cycle, two
+cycles after the B handshake. ``irq``, PIC_COUNT and MB_COUNT follow one cycle
+later (section 4.6).
 
 5.2 Set-up checks
 -----------------

@@ -18,7 +18,9 @@ own designer and their cases run (section 8), and then reviewed by a reviewer
 who had no part in them, from the RTL and both documents (section 9). The
 merge of ``rst_n`` into the core reset was reviewed by a reviewer who had no
 part in it, from the documents, the reset lines of ``ids_top`` and the checker
-of ``ids_cmd`` (section 10). Each
+of ``ids_cmd`` (section 10). The picture close, the address widths
+(section 12) and the co-located read completion (section 13) were reviewed
+from the RTL by reviewers who had no part in them. Each
 finding below gives the failing case, its severity, the fix taken into the
 architecture (or the reason for none) and the test or run that covers it. The
 status column says whether that test runs today.
@@ -1454,11 +1456,67 @@ No fault was shown. The findings are listed below.
    * - P2
      - Co-located reads that ``ids_mbp_colr`` prefetches are not waited for
        by the co-located completion. With slow read responses and fast
-       write responses an error response to such a read could arrive after
-       the close and be lost, or be flagged in the next picture's ERR_FLAGS.
-       Not shown by simulation, and older than the changes.
+       write responses an error response to such a read arrives after the
+       close and is lost, or is flagged in the next picture's ERR_FLAGS, and
+       a request still waiting at the close is issued during the next
+       picture into a buffer that belongs to no queued picture.
+     - medium
+     - ``ids_mbp_colr`` stops its prefetch at the picture end and signals
+       the co-located read completion once no request waits and every
+       issued record has all its beats. The status record waits for it
+       (Interface Specification, section 5.1). Reviewed in section 13.
+     - ``colocated-late-*``, ``test-mbp`` (``+col_end``), ``a_colr_req_in_picture``,
+       ``a_close_after_col_reads``
+     - fixed
+
+13. Review of the co-located read completion
+============================================
+
+The change of P2 in section 12 was reviewed by a reviewer who had no part in
+it. The reviewer read the difference of ``rtl/`` and ``dv/checkers/``, in
+full ``ids_mbp_colr``, ``ids_mbp``, ``ids_cmd_seq`` and ``ids_axi_rd``, in
+part the sequencer of ``ids_mbp_ctl``, ``ids_mbp_mvp``, ``ids_bsr``,
+``ids_mbp_slice``, ``ids_axi`` and the reset wiring of ``ids_top``, and the
+Interface Specification, sections 3.2, 5.1, 6.5, 6.8, 8.3 and 10.2. Cases were
+worked through by hand: a picture without B slices, a prefetch still
+allocating or a split record waiting at the picture end, the picture end in
+the same cycle as an allocation, a grant or the last beat, a restart to a
+lower address just before the end, MBAFF pictures, back-to-back pictures, a
+soft reset and a one-edge hardware reset between the picture end and the
+completion, a rejected picture, and the error event of ``ids_axi`` against
+the collection of ERR_FLAGS. The reviewer ran the ``colocated-late-*``,
+``col-err-*`` and 22 reset, spill and MBAFF rows, ``test-mbp`` and
+``test-unit-cmd``, all passing, and a copy of the RTL whose close did not
+wait for the completion, which ``a_colr_req_in_picture`` and
+``a_close_after_col_reads`` stopped. No lint or proof was run for the review,
+and a soft reset during the close of a B picture was worked by hand only.
+
+No fault was shown. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - C1
+     - A picture closes one cycle later when no co-located read is open at
+       its end, and later by the read latency when reads are open (up to
+       about 11,800 cycles in the 6,000-cycle latency runs of ``test-mbp``).
+       CYCLES grows by as much.
      - low
-     - None yet. Holding the co-located completion until every prefetch read
-       has returned would close it.
-     - not covered
-     - open
+     - None. The Interface Specification, sections 5.1 and 6.4, allows it.
+     - ``test-mbp``, ``colocated-late-*``
+     - accepted
+   * - C2
+     - In the ``ids_mbp`` unit testbench the picture is always active, so the
+       part of ``a_colr_req_in_picture`` that looks at the active picture is
+       checked at the top level only.
+     - low
+     - None.
+     - ``colocated-late-*``
+     - accepted

@@ -905,7 +905,8 @@ listed below.
        record is in memory when the host sees its interrupt.
    * - Frame and motion writes against the status write
      - The status write's AW is issued only after every frame pixel write and
-       every co-located motion write of the picture has its B response.
+       every co-located motion write of the picture has its B response, and
+       every co-located read of the picture has its last R beat.
    * - Spill read against its write
      - The read is issued only after the write's B response.
    * - Event and W1C on one IRQ_STATUS bit in one cycle

@@ -1176,7 +1176,13 @@ also runs every check of section 3.
        co-located read of it gets SLVERR on its first beat. Its record must
        show TRUNC and AXI, the IDR picture queued behind it, whose DPB table
        holds no reference, must not show AXI, and no burst may reach a
-       region of the B picture after QUEUE_HEAD has passed it. Seeds 1 to 4
+       region of the B picture after QUEUE_HEAD has passed it. The checkers
+       of ``ids_cmd`` and ``ids_mbp`` require the close to follow the
+       co-located read completion (``a_close_after_col_reads``), co-located
+       requests and responses only between a picture's start and that
+       completion (``a_colr_req_in_picture``, ``a_colr_rsp_in_picture``) and
+       nothing outstanding at the completion or at the next start
+       (``a_colr_done_answered``, ``a_colr_start_answered``). Seeds 1 to 4
        on both builds
      - default
      - R6, R3, Inv3
@@ -1295,7 +1301,15 @@ also runs every check of section 3.
        and write-back completions, before the slices-done event, must count
        in SLICE_COUNT and ERR_FLAGS. A one-edge hardware reset two, three and
        four cycles after a status record's B handshake must leave every
-       register at its reset value with no completion counted
+       register at its reset value with no completion counted. The
+       co-located read completion comes up to 4,000 cycles late at random,
+       and up to 6,000 cycles late in seven directed pictures with an AXI
+       error shortly before it, and no status record may be requested before
+       it. ``test-mbp`` has a ``+col_end`` run per build in which P,
+       truncated B and I pictures end with co-located reads still waiting or
+       open, answered 6,000 cycles late and half of them with an error. The
+       completion must come once, after the picture end, with nothing
+       waiting or open, and no request may follow it
      - unit
      - F6, R3, Rst
    * - ``tall-4096-*``

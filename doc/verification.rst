@@ -2144,13 +2144,13 @@ Each line gives the reason.
        pictures draw such a mode for about one 4x4 or 8x8 block in eight, and
        for every 8x8 block that has top-right samples but no top row. Neither the block nor the model detects the violation.
    * - CI processor time
-     - One ``.ci/run`` of revision ``ad39f6b`` took 94 processor-minutes of
-       its targets and 23 minutes of wall time on eight cores beside two
-       layout runs, within the aims of about 120 processor-minutes and half
-       an hour. The run of revision ``734b577`` (section 11.3), beside layout
-       and gate-level runs, had taken 159 and 33, so the figure depends on the
-       load of the machine, and a run beside heavier work can exceed the
-       aim. Two cores would need about 50 to 80 minutes plus the package
+     - One ``.ci/run`` of revision ``5e4925b`` took 130 processor-minutes of
+       its targets and 27 minutes of wall time on eight cores beside one
+       layout run (section 11.3), above the aim of about 120
+       processor-minutes and within half an hour. The run of revision
+       ``ad39f6b`` had taken 94 and 23 with 16 fewer rows and without the
+       region checks, and how much of the rise each part causes was not
+       measured. Two cores would need about 65 minutes plus the package
        installation.
    * - Coverage run
      - ``make coverage`` measures the unit tests, the default set and the 30
@@ -2990,12 +2990,11 @@ i64-cavlc,i64-cavlc-small,ippp-ref1,ippp-ref3,slices,t8x8-on,cqm-custom,motion-e
 11.3 Whole run
 --------------
 
-One run of ``.ci/run`` on a clean clone of revision ``ad39f6b``, with an
-empty HOME, was made on the eight-core machine while two layout runs of three
-cores each ran beside it. Every target passed. The wall and processor times
-of each target are listed below, in seconds, with those of the earlier run of
-revision ``734b577``, which two or three layout runs and the gate-level runs
-shared.
+One run of ``.ci/run`` on a clean clone of revision ``5e4925b``, with an
+empty HOME, was made on the eight-core machine while one layout run of six
+cores ran beside it. Every target passed. The wall and processor times of
+each target are listed below, in seconds, with those of the earlier run of
+revision ``ad39f6b``, which two layout runs of three cores each shared.
 
 .. list-table::
    :header-rows: 1
@@ -3008,57 +3007,58 @@ shared.
      - Processor before
      - Result
    * - ``make lint``
+     - 61
+     - 60
      - 49
      - 48
-     - 88
-     - 88
      - pass, header check included
    * - ``make test``
+     - 1,184
+     - 6,982
      - 1,022
      - 4,954
-     - 1,424
-     - 8,309
-     - 19 of 19 target groups, 314 top-level rows (314 passed), 59 of 59
+     - 19 of 19 target groups, 330 top-level rows (330 passed), 59 of 59
        cover points
    * - ``make elab``
+     - 64
+     - 101
      - 47
      - 75
-     - 99
-     - 158
      - pass
    * - ``make formal``
+     - 131
+     - 135
      - 132
      - 137
-     - 183
-     - 187
      - 17 of 17 tasks
    * - ``make mutants``
+     - 120
+     - 465
      - 106
      - 431
-     - 147
-     - 738
      - 31 killed, 2 waived
    * - ``make coverage``
+     - 28
+     - 28
      - 18
      - 18
-     - 46
-     - 45
-     - 98.4 % of lines, 97.4 % of branches
+     - 98.4 % of lines, 97.5 % of branches
    * - Whole run (targets only)
+     - 1,588
+     - 7,771
      - 1,374
      - 5,663
-     - 1,987
-     - 9,525
      - pass
 
-The whole run took 23 minutes of wall time and 94 processor-minutes of its
-targets, against 33 and 159 before, with 51 top-level rows added. Nothing in
-the builds or runners changed between the two runs, so the drop comes from
-the lighter load beside the run, and the processor time of a run beside
-heavier work can again exceed the aim of about 120 processor-minutes. On two
-cores the same work would take about 50 to 80 minutes plus the package
-installation. Further savings that were
-not made:
+The whole run took 27 minutes of wall time and 130 processor-minutes of its
+targets, against 23 and 94 before, and so exceeds the aim of about 120
+processor-minutes. Between the two runs 16 top-level rows of about a second
+each were added, every row gained the region and error attribution checks of
+section 3.2, four rows moved to the builds with counters, and the machine
+carried six layout cores instead of six spread over two runs. The share of
+each was not measured. On two cores the same work would take about 65
+minutes plus the package installation. Further savings that were not
+made:
 
 * Rows of ``test-top-cov`` that add no line, branch or cover point could
   move to the plain builds. Finding them needs the counts of each of its

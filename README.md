@@ -84,7 +84,7 @@ The full list is in the Top-Level Verification document, section 8.
 ## Measured results
 
 The figures below were measured by the make targets named, in the CI run of
-revision `ad39f6b` unless the row says otherwise. The cycle figures use the harness's fixed
+revision `5e4925b` unless the row says otherwise. The cycle figures use the harness's fixed
 200-cycle memory latency on the throughput set (x264, IBBP, CABAC, 640x368
 with 920 macroblocks a picture, and 3840x64 or 1920x128 with 960), each stream
 measured alone.
@@ -112,14 +112,14 @@ measured alone.
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
 The sets below were run by the make targets named, in the CI run of revision
-`ad39f6b`.
+`5e4925b`.
 
 | Set | Result | Make target |
 |---|---|---|
 | Unit tests, reference model check against ffmpeg (56 streams, MBAFF included), project-written streams (95), and the top-level sets | 19 of 19 target groups pass | `make test` |
-| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, byte-stream framing (trailing zeros, filler and ignored NAL units, emulation prevention bytes), slices moved forward and cut, slices dropped after the last macroblock, pictures of 256 macroblock rows, one-edge resets after a status record, the co-located read bound, corner cases, MBAFF in both builds, throughput | 314 rows: 314 passed, 0 failed, no expected failure, 59 of 59 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
+| Top-level default, full and later sets: CAVLC and CABAC I, P and B, slices, 8x8 transform, scaling matrices, constrained intra, deblocking modes, widths 64 to 4096, power-of-two and wide pitches up to 0xFFC0, both resets, rejection, queue of four, row spill at 1920 and 2048 wide under AXI stalls and error responses, AXI error responses on every region, register rules, truncated, damaged and project-written streams, byte-stream framing (trailing zeros, filler and ignored NAL units, emulation prevention bytes), slices moved forward and cut, slices dropped after the last macroblock, pictures of 256 macroblock rows, one-edge resets after a status record, the co-located read bound, co-located reads answered after the picture's other work with error responses, region ownership and error attribution by picture on every row, corner cases, MBAFF in both builds, throughput | 330 rows: 330 passed, 0 failed, no expected failure, 59 of 59 cover points | `make test` (`test-top-cov`, `test-top-rest`) |
 | Formal proofs (FIFOs, AXI read IDs, reference miss table, reference cache line locks, slice bank release and markers, slice sequencer markers) | 17 of 17 tasks pass | `make formal` |
-| Line and branch coverage of the RTL over the unit tests, the default set and 26 further top-level rows | 98.4 % of lines and 97.4 % of branches, every unit at or above 90 %, 59 of 59 cover points | `make coverage` |
+| Line and branch coverage of the RTL over the unit tests, the default set and 30 further top-level rows | 98.4 % of lines and 97.5 % of branches, every unit at or above 90 %, 59 of 59 cover points | `make coverage` |
 | Deliberate test bugs, one per row of `dv/mutants/mutants.tsv`, each on a copy of the RTL | 33 rows: 31 killed, 2 waived as equivalent (M13, M15, both proved by `make mutant-proofs`), 0 failed | `make mutants` |
 
 ## Layout
@@ -282,18 +282,19 @@ without counts, and fails when a test fails, a cover point is missed, or a
 unit below 90 percent of its lines or branches is not a known issue. The C++
 builds go through ccache (`build/ccache`).
 
-One CI run of revision `ad39f6b` on a clean clone with an empty HOME, on
-eight cores beside two layout runs, passed every target in 23 minutes of wall
-time and 94 processor-minutes of its targets (user and system): 83 for `make
-test`, 7 for `make mutants` and under 3 for each of the others. The run of
-revision `734b577`, beside two or three layout runs and a gate-level run,
-had taken 33 minutes and 159 processor-minutes, so the processor time grows
-with the load of the machine. The harness model is compiled at `-O2`, `make
+One CI run of revision `5e4925b` on a clean clone with an empty HOME, on
+eight cores beside one layout run of six cores, passed every target in 27
+minutes of wall time and 130 processor-minutes (user and system): 116 for
+`make test`, 8 for `make mutants` and under 3 for each of the others. The run
+of revision `ad39f6b`, beside two layout runs, had taken 23 minutes and 94
+processor-minutes. This revision adds 16 top-level rows of about a second
+each and the region and error checks of every row, and the machine was more
+loaded. How much of the difference each part makes was not measured. The harness model is compiled at `-O2`, `make
 elab` runs both builds side by side, each unit testbench build shares one
 compiled Verilator runtime through ccache, the reference model is built once,
 and `make mutants` does not repeat the unmutated tests that `make test`
-passed. On two cores the run would take about 50 to 80 processor-bound
-minutes plus the package installation (Top-Level Verification, section 11).
+passed. On two cores the run would take about 65 processor-bound minutes
+at the processor time measured here, plus the package installation (Top-Level Verification, section 11).
 
 Outside CI: `make synth` (ASAP7 synthesis and timing of both builds),
 `make pnr` (layout of the blocks of `syn/blocks.txt`), `make gls` and

@@ -759,7 +759,35 @@ two lines were merged (section 5.3), stopped in the flow's metrics report
 after placement, whose slew-limit ratio is undefined in a design without a
 slew-checked net.
 
-The other 67 blocks of ``syn/blocks.txt`` have not been laid out, so
+The co-located read completion changed ``ids_mbp_colr``, ``ids_mbp``,
+``ids_cmd_seq`` and the picture interface at revision ``5e4925b``. For each
+block of the table above the flow's synthesized netlist was made again at
+that revision and is byte for byte the netlist of its run, so the results
+stand. The blocks below were run on that RTL, each in a clone whose source
+and flow hashes in ``make pnr-summary`` are those of revision ``5e4925b``, one
+or two at a time with ``PNR_CORES`` of 3 or 6.
+
+======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
+Block                   Build  Revision  Cells   WC setup  WC hold  BC setup  BC hold  Reset  Open  DRC  Result
+======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
+``mbp_colr_small``      small  5e4925b   30,601  +474.1    +30.4    +1,093.6  +5.0     +27    0     0    pass
+``mbp_large``           large  5e4925b   46,485  +466.5    +32.9    +1,053.7  +4.6     +57    0     0    pass
+======================  =====  ========  ======  ========  =======  ========  =======  =====  ====  ===  ======
+
+``mbp_colr_large`` fails in global routing. At 45 % utilization the router
+ended with 3,516 overflows (1,999 on M6, 782 on M4), and a second run at
+25 % with 3,668, so a larger die does not help. The congested cells lie along
+the die edge, among the pins of the two staged records (``rec``, 2,048 output
+bits) and the read data input, beside the two 64x64 register file macros of
+the record RAM. The small build, whose record RAM has no macro, routes at
+45 %. The cause was not analysed further, and the line of ``syn/blocks.txt``
+keeps the default utilization. ``cmd_large`` stopped at pin placement at
+45 %, with 12,911 pins for 8,564 positions, because removing ``ids_cmd_regs``
+and ``ids_cmd_fetch`` turns the picture context between them into ports. Its
+line now asks for 18 %, and that run and ``cmd_small`` had not finished on
+this revision.
+
+The other 64 blocks of ``syn/blocks.txt`` have not been laid out, so
 ``make pnr`` fails on each of them.
 
 5.5 What block layout leaves out

@@ -2010,14 +2010,16 @@ Each line gives the reason.
        ``ids_mci_seq``, ``ids_bsr_nal`` and ``ids_itq_idct8``, and neither
        build since the constraints gave the ports a drive and a load or since
        the later changes of ``ids_cmd``, ``ids_mbp`` and the entropy slice
-       control. ``make pnr`` does not pass. 23 of its 90 blocks pass
+       control. ``make pnr`` does not pass. 25 of its 90 blocks pass
        with the present flow configuration and constraints (section 5.4 of
        the implementation document), among them ``spill_path_small``
        (+114.0 ps worst setup at the slow corner), which holds a worst path of
        a whole-design run from end to end. So does ``cabac_loop_large``, whose
        worst setup path is the CABAC engine to bit window loop (+126.4 ps).
-       No block has failed with the present flow. The other blocks have not
-       been laid out.
+       ``mbp_colr_large`` fails in global routing at 45 % and at 25 %
+       utilization (3,516 and 3,668 overflows, congested at the die edge
+       among the record output pins beside the record RAM macros). The other
+       blocks have not been laid out.
    * - SLICE_COUNT width
      - SLICE_COUNT of the status record has 16 bits (Interface
        Specification, section 6.4), so a 4096x4096 picture of 65,536

@@ -72,9 +72,10 @@ says otherwise.
   spill engine in `ids_axi` for pictures up to 2048 pixels wide.
 
 Not done yet: CAVLC does not reach about one coefficient per cycle. The
-layout of the design (`make pnr`) has passed on 23 of its 90 blocks of
-`syn/blocks.txt` with the present constraints (section Layout below), and the
-others have not been laid out. The `make synth` figures below were measured
+layout of the design (`make pnr`) has passed on 25 of its 90 blocks of
+`syn/blocks.txt` with the present constraints (section Layout below),
+`mbp_colr_large` fails in global routing, and the others have not been laid
+out. The `make synth` figures below were measured
 before the constraints gave the ports a drive and a load and before the
 later RTL changes. The reset nets between units are timed by no run. A
 release needs every block laid out and the
@@ -107,7 +108,7 @@ measured alone.
 | Whole design at 3.0 ns, ASAP7 slow corner, small build, unit netlists timed together before placement | no negative slack | +264.8 ps, worst path the reference miss table to the tag bank presence bits; 1,094,626 cells, 142,666 flops, 160 macros; revision `02117a5`, ports without drive or load | `make synth` |
 | Whole design at 3.0 ns, ASAP7 slow corner, large build, unit netlists timed together before placement | no negative slack | +191.5 ps, worst path the CABAC engine to bit window loop; 1,213,843 cells, 146,273 flops, 182 macros; stitched on revision `1c0e7f7` from unit netlists of revisions `2d48877` to `1c0e7f7` with the RTL of `1c0e7f7`, ports without drive or load | `make synth` |
 | Unit runs at 3.0 ns, each port given 600 ps outside the unit, both builds | no negative slack | every unit meets; lowest `ids_cabac` +167.0 ps (large), `ids_axi` +261.7 ps (large), `ids_ref` +264.8 ps (small), `ids_cavlc` +323.4 ps; large build with the RTL of revision `1c0e7f7`, small build on revision `02117a5`, before the later changes of `ids_cmd`, `ids_mbp`, `ids_mci_seq`, `ids_bsr_nal` and `ids_itq_idct8`, ports without drive or load | `make synth` |
-| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 23 of 90 pass with every input driven by BUFx2 and every output loaded with 3.9 fF (lowest setup slack `cabac_large` +72.6 ps, `spill_path_small` +114.0 ps); `cabac_loop_large` +126.4 ps on the CABAC engine to bit window loop; none has failed; the rest not run (table in section Layout) | `make pnr` |
+| Blocks of `syn/blocks.txt` laid out, ASAP7, 3.0 ns, WC and BC corners, routed | every net routed, no DRC, no negative setup or hold slack | 25 of 90 pass with every input driven by BUFx2 and every output loaded with 3.9 fF (lowest setup slack `cabac_large` +72.6 ps, `spill_path_small` +114.0 ps); `cabac_loop_large` +126.4 ps on the CABAC engine to bit window loop; `mbp_colr_large` fails global routing (3,516 overflows at 45 % utilization, 3,668 at 25 %); the rest not run (table in section Layout) | `make pnr` |
 | Whole large-build netlist, top-level test `ippp-ref1` (CAVLC I and P) in Verilator, and reset from unknown values in Icarus with the ASAP7 cell models | every frame equal to ffmpeg's; every control output known after reset | pass on the netlists of the RTL of revision `1c0e7f7`, each passing the per-netlist input check on that revision: 23,151 cycles, every picture equal (`gls-top`, 52 min 17 s); every control output 0 in reset and known after it (`gls-reset`, 24 min 11 s); the RTL of `ids_cmd`, `ids_mbp`, `ids_cavlc` and `ids_cabac` has changed since, so they are stale | `make gls-top`, `make gls-reset` |
 | Top-level test `ippp-ref1` with the `ids_cavlc` or the `ids_cmd` netlist inside the RTL design | every frame equal to ffmpeg's | pass, 22,554 cycles each (earlier revision; the `ids_cmd` RTL has changed since) | `make gls-unit` |
 
@@ -138,10 +139,12 @@ design has been made (implementation document, sections 1 and 5). The table
 lists every block with the figures of `make pnr-summary`; a
 result counts when every net is routed, the router reports no DRC violation
 and neither corner has negative setup or hold slack. A block marked "not run"
-has not been laid out yet. The blocks of revision `7a38cd8` were laid out
-before the last RTL changes; the flow's synthesized netlist of each is byte
-for byte the same at revision `f7ecdfc`, the last RTL change, so their
-results stand (implementation document, section 5.4).
+has not been laid out yet. The blocks of revisions `7a38cd8` and `c8478f1`
+were laid out before the last RTL changes. The flow's synthesized netlist of
+each is byte for byte the same at revision `5e4925b`, the last RTL change, so
+their results stand. The blocks of revision `5e4925b` were run in a copy
+whose source and flow hashes are those of that revision (implementation
+document, section 5.4).
 
 | Block | Build | Parameters | Cells | Result | Revision |
 |---|---|---|---|---|---|
@@ -203,10 +206,10 @@ results stand (implementation document, section 5.4).
 | `itq_scale_small` | small | SMALL=1 | -- | not run | -- |
 | `itq_seq_large` | large | SMALL=0 | -- | not run | -- |
 | `itq_seq_small` | small | SMALL=1 | -- | not run | -- |
-| `mbp_colr_large` | large | SMALL=0 | -- | not run | -- |
-| `mbp_colr_small` | small | SMALL=1 | -- | not run | -- |
+| `mbp_colr_large` | large | SMALL=0 | -- | fail | `5e4925b` |
+| `mbp_colr_small` | small | SMALL=1 | 30,601 | pass | `5e4925b` |
 | `mbp_direct` | both | SMALL=0 | -- | not run | -- |
-| `mbp_large` | large | SMALL=0 | -- | not run | -- |
+| `mbp_large` | large | SMALL=0 | 46,485 | pass | `5e4925b` |
 | `mbp_mvp` | both | SMALL=0 | -- | not run | -- |
 | `mbp_mvpred` | both | SMALL=0 | -- | not run | -- |
 | `mbp_nbctx_large` | large | SMALL=0 | -- | not run | -- |

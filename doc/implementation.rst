@@ -784,8 +784,8 @@ the record RAM. The small build, whose record RAM has no macro, routes at
 keeps the default utilization. ``cmd_large`` stopped at pin placement at
 45 %, with 12,911 pins for 8,564 positions, because removing ``ids_cmd_regs``
 and ``ids_cmd_fetch`` turns the picture context between them into ports. Its
-line now asks for 18 %, and that run and ``cmd_small`` had not finished on
-this revision.
+line now asks for 18 %. That run was stopped unfinished in clock tree
+synthesis, and ``cmd_small`` was not run.
 
 The other 64 blocks of ``syn/blocks.txt`` have not been laid out, so
 ``make pnr`` fails on each of them.
